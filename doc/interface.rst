@@ -1,0 +1,1132 @@
+Kinglet-DAQ interface specification
+===================================
+
+Kinglet-DAQ turns the ADC samples of ``NUM_BLOCKS`` detector blocks, four
+channels each, into a time-ordered stream of singles and of prompt and delayed
+coincidences. Everything runs on one clock, ``clk`` (450 MHz). The ADCs sample
+at a quarter of that rate, so one *sample instant* lasts four clock cycles and
+each lane carries its four channels in rotation. This document gives every rule
+that can be seen at the ports and registers. A reference model written from it
+alone must agree with the chip bit for bit wherever this document says the
+result is exact.
+
+Parameters and ports
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Legal range
+     - Meaning
+   * - ``NUM_BLOCKS``
+     - 16
+     - 4 to 32
+     - detector blocks, one lane each
+   * - ``SAMPLE_WIDTH``
+     - 14
+     - 12 to 16
+     - ADC code width (SW below)
+   * - ``MERGE_DEPTH``
+     - 128
+     - 64 to 512, a power of two
+     - entries of the shared singles buffer
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 450 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``lane_sample``
+     - in
+     - ``NUM_BLOCKS`` x SW
+     - raw ADC code of each lane, unsigned
+   * - ``lane_tag``
+     - in
+     - ``NUM_BLOCKS`` x 2
+     - channel of the sample
+   * - ``lane_valid``
+     - in
+     - ``NUM_BLOCKS``
+     - sample valid
+   * - ``sync``
+     - in
+     - 1
+     - scanner sync, one-cycle pulse
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``apb_paddr``
+     - in
+     - 16
+     - byte address
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - write strobes
+   * - ``apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``apb_pready``, ``apb_pslverr``
+     - out
+     - 1 each
+     - transfer done, error
+   * - ``m_axis_tdata``
+     - out
+     - 64
+     - output stream data
+   * - ``m_axis_tvalid``, ``m_axis_tlast``
+     - out
+     - 1 each
+     - beat valid, last beat of a packet
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - sink ready
+
+Lane ``b`` occupies bits ``b*SW +: SW`` of ``lane_sample`` and ``2*b +: 2`` of
+``lane_tag``. In the text below, SW is ``SAMPLE_WIDTH`` and HW = SW + 4 is the
+width of the filter history words.
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and released through a two-stage
+synchronizer, so the logic leaves reset on the second rising edge of ``clk``
+after ``rst_n`` rises. We call the cycle after that edge the first cycle after
+reset. While reset is asserted and until that edge:
+
+* ``apb_pready`` and ``apb_pslverr`` are low and no APB transfer completes. A
+  transfer that is pending when reset ends completes normally, as if it had
+  started in the first cycle after reset.
+* ``m_axis_tvalid`` is low.
+* Lane inputs are ignored. A sample in the first cycle after reset is
+  processed by the rules below (in practice every block is disabled then).
+
+Reset returns every register to its reset value, clears every counter, queue,
+buffer and window, sets the time base to 0 and disables every block. It leaves
+the contents of the walk, position and calibration tables untouched, so
+software loads them after power-up. There is a single reset for the whole chip.
+
+Time
+----
+
+Time is a 54-bit value: a 48-bit sample count above a 6-bit fraction (1/64
+sample, 139 ps). Every comparison of two times is made on their difference
+modulo 2^54 read as a signed number, so the counter may wrap anywhere, and
+every sum wraps modulo 2^54. Sample counts alone compare the same way modulo
+2^48.
+
+The time base is a 48-bit count with a two-bit phase. The phase steps every
+cycle and the count steps when the phase goes from 3 to 0. After reset both are
+0. The timestamp ``TS(n)`` of a lane's sample instant ``n`` is the time base
+count in the cycle in which that lane's channel-0 sample is received. A fixed
+skew between lanes is therefore a fixed per-block offset, which the per-block
+coarse offset removes.
+
+Sync
+^^^^
+
+A ``sync`` pulse is *accepted* only when ``CTRL.RUN`` is clear and
+``STATUS.IDLE`` is set in the cycle it arrives. Then, in the next cycle, the
+count is loaded from ``SYNC_VALUE`` and the phase restarts at 0. Any other
+sync is counted in ``SYNCS_IGNORED`` and changes nothing. ``STATUS.IDLE`` is
+set when no block has an open hit or a hit in flight to the block builder, and
+the block builder, singles buffer, merge, window arrays and delay line are all
+empty.
+
+The scanner must drive ``sync`` in a fixed clock relation with the channel-0
+tags of the lanes. Block-to-block time offsets are then the same after every
+accepted sync. Before the first accepted sync after reset, the phase of the
+time base against the tags is arbitrary and a block's time can differ by one
+sample from a run after another reset.
+
+Lane input
+----------
+
+A lane receives one sample per cycle. While its block is enabled it expects
+``lane_valid`` high and the tags 0, 1, 2, 3 in rotation. The four samples from
+tag 0 to tag 3 are one sample instant.
+
+A lane starts *unlocked* when its block is enabled. It locks on the first
+cycle with ``lane_valid`` high and tag 0, and that sample starts its first
+instant. A locked lane records a *tag error* in any cycle whose
+``lane_valid`` is low or whose tag is not the expected one. It then counts one
+in ``TAG_ERRORS``, abandons the instant in progress, becomes unlocked and waits
+for the next valid tag-0 sample. An open hit is abandoned and counted as a
+drain loss. On relocking, the block clears its filter state and settles as
+after an apply (see Reconfiguration). Samples of a disabled block and samples
+received while unlocked are ignored and counted nowhere.
+
+Channel chain
+-------------
+
+The chain works per channel ``c`` on the instants ``n`` of a lane, counted
+from the first instant after the last *clear* (an enable, an apply or a
+relock). Every history value before that instant reads as zero: ``x[k]``,
+``y1[k]`` and ``y[k]`` are 0 for ``k`` before the clear. All arithmetic is on
+two's complement integers. ``>>>`` is an arithmetic shift right (floor
+division by a power of two), and ``sat_HW(v)`` clamps ``v`` to
+``[-2^(HW-1), 2^(HW-1) - 1]``.
+
+Ingress
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Rule
+   * - raw code
+     - ``r`` unsigned, SW bits
+   * - overrange
+     - ``r == 0`` or ``r == 2^SW - 1``; each such sample counts one in
+       ``OVERRANGE`` and marks an open hit with the overrange flag
+   * - pedestal
+     - ``s = r - PEDESTAL_c``, signed SW + 1 bits
+   * - gain
+     - ``x = (s * GAIN_c + 2^13) >>> 14``, ``GAIN_c`` unsigned with 1.0 =
+       16384; ``|x| < 2^(SW+2)`` always, so no saturation
+
+Stuck-channel detection compares each raw code with the channel's previous
+raw code. A run counter (16 bits, saturating) counts consecutive instants with
+an unchanged code and restarts at 0 when the code changes or on a clear. The
+channel is *stuck* while ``STUCK_LIMIT`` is not 0 and the run counter is at or
+above ``STUCK_LIMIT``. Each entry into the stuck state counts one in
+``STUCK_EVENTS``. A stuck channel never qualifies for a hit, and
+``BLK_STATUS`` shows it.
+
+Moving-window deconvolution
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The first stage follows the calorimeter reference (PANDA EMC feature
+extraction, the moving-window deconvolution) with window ``m1`` and the
+per-channel fraction ``INV_TAU1_c`` (unsigned, 1/tau in units of 2^-16)::
+
+   S1[n]  = x[n-1] + x[n-2] + ... + x[n-m1]          (running sum, exact)
+   y1[n]  = sat_HW( x[n] - x[n-m1] + ((S1[n] * INV_TAU1_c + 2^15) >>> 16) )
+
+In double mode (``BLK_CTRL.DOUBLE``) a second stage with ``m2`` and
+``INV_TAU2_c`` works on ``y1`` the same way::
+
+   S2[n]  = y1[n-1] + ... + y1[n-m2]
+   y[n]   = sat_HW( y1[n] - y1[n-m2] + ((S2[n] * INV_TAU2_c + 2^15) >>> 16) )
+
+In single mode ``y[n] = y1[n]``. ``m`` below means ``m1`` in single mode and
+``m1 + m2`` in double mode. ``m1`` and ``m2`` are 2 to 32.
+
+Trapezoid and CFT
+^^^^^^^^^^^^^^^^^
+
+::
+
+   T[n] = y[n] + y[n-1] + ... + y[n-L+1]                 (exact, L = 2 to 32)
+   C[n] = 256 * y[n-d] - K * y[n]                        (exact, d = 1 to 8)
+
+``T`` is the undivided moving average, so energies scale with L and the
+per-crystal gain normalises them. ``K`` is the 8-bit CFT fraction (k = K/256,
+about 102 for 40%).
+
+Arrival detection
+^^^^^^^^^^^^^^^^^
+
+The block has one leading-edge detector on the sum of its four channels::
+
+   Y[n] = y_0[n] + y_1[n] + y_2[n] + y_3[n]
+   F[n] = Y[n] - Y[n-2]
+
+There is an *arrival* at instant ``n`` when ``F[n] >= ARRIVAL_THRESH`` and
+``F[n-1] < ARRIVAL_THRESH`` (``F`` before the clear is 0). Two pulses on one
+block are resolved when they are at least R = 8 instants apart for pulses with
+a rise time constant of up to one sample. Closer pulses may give one arrival,
+which is the physical pulse-pair limit of the detector and is not counted
+anywhere. The testbench generator never places two pulses on one block closer
+than R.
+
+Hit formation
+^^^^^^^^^^^^^
+
+Each block has one state: disabled, unlocked, idle, busy, drain or settle.
+Every arrival of an enabled, locked block while ``CTRL.RUN`` is set has
+exactly one outcome, taken in this order:
+
+#. busy: a *pile-up arrival*. It counts one in ``PILEUP`` and marks the open
+   hit as piled up.
+#. drain or settle: a *drain loss*, counted in ``DRAIN_LOSS``.
+#. idle with the protection interval running: a pile-up arrival, counted in
+   ``PILEUP``. No hit is open, so nothing else changes.
+#. otherwise the arrival *opens a hit* at instant ``a = n`` and the block
+   becomes busy.
+
+While ``CTRL.RUN`` is clear, arrivals have no outcome and are not counted. A
+hit that is open when the run bit clears completes normally.
+
+The protection interval restarts at every arrival, whatever its outcome and
+whether or not ``CTRL.RUN`` is set. It runs for the ``m + d`` instants after
+the arrival. An arrival at ``n`` is therefore protected when an earlier
+arrival happened at ``n'`` with ``n - n' <= m + d``. We added it because a
+pulse late in one hit's busy time still has an MWD response when the next hit
+opens, and without it that hit would carry both energies unflagged.
+
+A hit opened at ``a`` keeps the block busy at instants ``a + 1`` to
+``a + Heff - 1``. The block is idle again at ``a + Heff``, where the effective
+hold-off is::
+
+   Heff = min(192, max(24, H, G + L + 1, m + d + 1))
+
+with ``H`` from ``HOLDOFF`` and ``G`` the protection gap. It is computed from
+the active configuration at every apply. With the legal ranges, only ``H`` can
+reach the 192 limit.
+
+Energy pick
+^^^^^^^^^^^
+
+The energy of channel ``c`` is picked at ``p = a + G + L``::
+
+   E_c = T_c[p] - BASE_c
+
+where ``BASE_c`` is the channel's baseline at instant ``p``. ``E_c`` is exact
+in SW + 10 signed bits.
+
+Baseline
+^^^^^^^^
+
+The baseline is the mean trapezoid value of hit-free windows. Windows are ``L``
+instants long and follow each other without gaps, starting at the first
+instant after the settle fill (see Reconfiguration). An instant is *quiet*
+when the block is idle or in the baseline phase of settle, there is no arrival
+at that instant, the protection interval is not running, and no channel has
+``y_c[n] >= THRESH_c``. A window is *good* when all of its own instants and all
+instants of the following window (the guard) are quiet. The value of a window
+is ``T_c`` at its last instant, which is the sum of ``y_c`` over the window.
+
+At the end of each guard window whose predecessor is good, the value of the
+predecessor is added to the channel's accumulator and the window count goes up
+by one. When the count reaches ``2^B`` (``B`` from ``BASELINE``, 0 to 7),
+``BASE_c = ACC_c >>> B`` for every channel at once, in time for the next
+instant, and the accumulators and count restart. ``BASE_c`` is 0 after a clear.
+
+CFT timing
+^^^^^^^^^^
+
+Channel ``c`` *qualifies* for the hit at ``a`` when it is not stuck and
+``y_c[n] >= THRESH_c`` for at least one ``n`` from ``a`` to ``a + d + 3``. Its
+crossing is the first instant ``n`` in that range with ``C_c[n-1] < 0`` and
+``C_c[n] >= 0``. The fraction is found with a six-step restoring division::
+
+   q = floor(64 * C_c[n] / (C_c[n] - C_c[n-1]))         (0 to 63)
+   t_c = 64 * TS(n) - q                                  (1/64 sample)
+
+The timing channel ``c*`` is the qualified channel with the largest ``E_c``,
+the lowest channel on a tie. A hit with no qualified channel, or whose timing
+channel has no crossing in the range, is dropped when it leaves the lane and
+counted in ``NO_TIME``.
+
+The walk correction is a table of 32 signed 8-bit entries per block in 1/64
+sample, indexed by the amplitude bin of the timing channel::
+
+   bin  = 0                              when E_c* <= 0
+        = min(31, E_c* >>> WALK_SHIFT)   otherwise
+   t_hit = t_c* + WALK[bin]
+
+With ``BLK_CTRL.BYPASS`` set the walk entry is taken as 0.
+
+Pile-up classes
+^^^^^^^^^^^^^^^
+
+A hit leaves the lane at ``a + Heff``. A hit marked as piled up is dropped
+when ``BLK_CTRL.REJECT`` is set, and its own arrival is counted once more in
+``PILEUP``. Otherwise it continues with the pile-up flag set. The overrange
+flag is set when any sample of the block from ``a`` to ``p`` was overrange,
+and the stuck flag when any channel was stuck at ``a``.
+
+Block builder
+-------------
+
+The block builder takes each hit, in the order of arrival per block, and
+makes one single. Singles of one block leave it in strictly increasing time.
+
+Energy sum and position
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``S = E_0 + E_1 + E_2 + E_3``. A hit with ``S <= 0`` is dropped and counted in
+``INVALID_ENERGY``. Otherwise the Anger position uses a reciprocal of ``S``
+from a seed table and one Newton-Raphson step. The channels sit as 0 at
+(-x, -y), 1 at (+x, -y), 2 at (-x, +y) and 3 at (+x, +y)::
+
+   p    = index of the leading one of S
+   M    = S >> (p - 15)   when p >= 15,   S << (15 - p) otherwise   (2^15 <= M < 2^16)
+   i    = M[14:8]
+   r0   = SEED[i] = floor(2^31 / (32768 + 256*i + 128) + 1/2)
+   e    = 2^32 - M * r0
+   r1   = min(65535, (r0 * (e >> 15)) >> 16)
+   Nx   = (E_1 + E_3) - (E_0 + E_2)
+   Ny   = (E_2 + E_3) - (E_0 + E_1)
+   Nx'  = clamp(Nx >>> (p - 15) when p >= 15, Nx << (15 - p) otherwise; -65536, 65535)
+   X    = clamp(32 + ((Nx' * r1) >>> 26); 0, 63)
+
+``Y`` follows from ``Ny`` the same way. ``X`` and ``Y`` are the raw position
+fields of the single.
+
+Position and calibration tables
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The crystal is ``POSITION_b[64*Y + X]`` (8 bits). The calibration word
+``CALIBRATION_b[crystal]`` holds the energy gain in bits 15:0 (1.0 = 16384),
+the signed fine time offset in 1/64 sample in bits 23:16 and the crystal
+enable in bit 24. A hit whose crystal is disabled is dropped and counted in
+``DISABLED_CRYSTAL``. With ``BLK_CTRL.BYPASS`` set, no table is read: the
+crystal is ``16*(Y >> 2) + (X >> 2)``, the gain is 16384, the offset 0 and
+every crystal is enabled.
+
+::
+
+   energy = min(65535, (S * gain + 2^(13 + ES)) >> (14 + ES))
+   time   = t_hit + sext(COARSE_OFFSET_b) + sext(fine offset)      (mod 2^54)
+
+``ES`` is ``ENERGY_SHIFT``. The walk entries and fine offsets must stay within
+plus or minus 128/64 sample and the coarse offset is a signed 10-bit value in
+1/64 sample (plus or minus 8 samples). Together with the 24-instant minimum
+hold-off and the 11-instant crossing range, these bounds keep every block's
+singles in strictly increasing time.
+
+Admission and the singles buffer
+--------------------------------
+
+Token bucket
+^^^^^^^^^^^^
+
+Each block has a token bucket with a rate ``R_b`` in tokens per sample (unsigned
+fraction of 2^16) and a depth ``D_b`` of up to 255 tokens. A depth of 0 turns
+admission control off for that block. The bucket level is kept in units of
+2^-16 token and is full after a clear of the block and after reset. The
+refill is computed from the singles' own times, so it does not depend on
+pipeline timing. For a single with sample count ``t`` and the block's previous
+single (admitted or not) at ``t'``::
+
+   elapsed = min(2^20 - 1, t - t')            (0 for the first single after a clear)
+   level   = min(D_b * 2^16, level + R_b * elapsed)
+   admit when level >= 2^16, then level = level - 2^16
+
+A single without a token is dropped and counted in ``ADMISSION_DROP``.
+
+Buffer entries
+^^^^^^^^^^^^^^
+
+An admitted single takes one of the ``MERGE_DEPTH`` entries of the shared
+buffer. Block ``b`` holds ``occ_b`` entries. The shared pool is
+``MERGE_DEPTH - sum(RESERVED_b)``, and ``shared`` is the number of entries that
+blocks hold beyond their reservations. The single is written when
+``occ_b < RESERVED_b``, or when ``occ_b < CAP_b`` and ``shared`` is below the
+pool. Otherwise it is dropped and counted in ``BUFFER_FULL_DROP``. Software
+must keep the sum of reservations at or below ``MERGE_DEPTH``. A block that
+stays below its reservation is never refused for space, whatever the other
+blocks do. Which of a block's singles are refused once it exceeds its
+reservation depends on release timing, so the reference model predicts the
+sum of that block's accepted and buffer-full counts, not the split.
+
+Late rule
+^^^^^^^^^
+
+The merge horizon is ``W = now - 256``, where ``now`` is the time base count.
+A single whose sample count is below ``W`` when it reaches the buffer is *late*:
+it is dropped and counted in ``LATE_DROP``. A single is *accepted* when it is
+written into the buffer, and ``ACCEPTED`` counts it. With legal settings no
+single is ever late, because the longest path from a single's time to the
+buffer is within the budget given in the design document.
+
+Merge
+^^^^^
+
+The merge releases buffered singles in order of (time, block index), lowest
+first, one at a time. A single is released once its sample count is below the
+horizon ``W``. The merged stream therefore never decreases in time, and among
+equal times lower blocks come first. With every block's stream in increasing
+time and the late rule, no single that reaches the buffer later can belong
+before one already released.
+
+Along with the singles, the merge reports its *progress* ``P``, a time such
+that every single with a time at or below ``P`` has been released or dropped,
+and every later single will have a time above ``P``.
+
+Released singles of a block whose ``BLK_CTRL.SINGLES`` is set go to the
+singles list of the egress when ``CTRL.SINGLES`` is set as well. The singles
+list never stalls the merge. A full per-block singles-list queue drops the
+entry and counts it in ``SINGLES_LIST_DROP``. Every released single also goes
+to the coincidence unit, which may stall the merge.
+
+Coincidences
+------------
+
+Prompt window
+^^^^^^^^^^^^^
+
+For singles ``A`` and ``B``, ``A`` before ``B`` in merged order, the pair is a
+*candidate* when all of these hold:
+
+* ``0 <= t(B) - t(A) <= WINDOW`` (``WINDOW`` in 1/64 sample, 0 to 255),
+* the blocks differ,
+* the block-pair map allows the pair: bit ``j`` of ``PAIR_MAP_i`` and bit
+  ``i`` of ``PAIR_MAP_j`` are both set,
+* both energies lie in ``[ENERGY_LOW, ENERGY_HIGH]``.
+
+A single's *partners* are the singles it forms candidates with, before or
+after it. The policy (``COINC_POLICY``) decides which candidates are reported:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Policy
+     - A candidate pair is reported when
+   * - all pairs (0)
+     - always
+   * - kill all (1)
+     - each of the two singles has exactly one partner
+   * - highest energy (2)
+     - each is the other's highest-energy partner; on equal energy the
+       earlier single in merged order wins
+
+A candidate that is not reported counts one in ``KILLED_MULTIPLES``. Under
+all pairs a third single never changes whether a pair is reported. Under kill
+all and highest energy, every single in the window takes part, including those
+of a block that is flooding.
+
+A pair is decided once the progress passes ``t(B) + WINDOW``. Prompt records
+come out in merged order of ``B``, and for one ``B`` in merged order of ``A``.
+The record's time difference is ``t(B) - t(A)``, from 0 to ``WINDOW``.
+
+Delayed window
+^^^^^^^^^^^^^^
+
+Every released single is also copied into a delay line with the time
+``t + DELAY`` (``DELAY`` in samples, at most 1,024 and above ``2*WINDOW`` in
+the same units). A copy leaves the delay line once the progress passes its
+time and joins the originals in a two-way merge by time, the original first on
+equal times. The delayed processor runs the same candidate rules and policy on
+this stream, with one change: a pair is only formed between a copy and an
+original, and partners are counted the same way. For a reported pair, ``A`` is
+the single whose copy was delayed and ``B`` the original, and the time
+difference is ``t(B) - t(A) - 64*DELAY``, from ``-WINDOW`` to ``WINDOW``. A
+delayed pair is reported only when the block of ``A`` is below the block of
+``B``. That keeps the delayed window as wide as the prompt window (2 x
+``WINDOW`` per block pair), so subtraction of delayed from prompt counts
+removes randoms without removing true coincidences. Delayed records come out in
+merged order of the later of the two, then of the earlier. Pairs left out by
+the block order are not counted anywhere. With the prompt or delayed enable
+of ``COINC_POLICY`` clear, that window reports and counts nothing.
+
+The delay line holds 256 singles. A single that finds it full is not copied
+and counts one in ``DELAY_LINE_DROPS``. Each window array holds one alive
+single per block. A single that finds its block's entry still alive counts one
+in ``WINDOW_OVERFLOWS`` and takes part in no pair. With legal settings neither
+happens below 28 M singles/s.
+
+The coincidence unit never drops a record. A full prompt or delayed queue
+stalls it, and through it the merge.
+
+Egress
+------
+
+The egress sends packets on ``m_axis``. Every packet starts with a header beat
+and ends with ``tlast``. Packets are never interleaved. ``tvalid`` and
+``tdata`` are held until ``tready``. Between packets there is no idle beat
+while ``tready`` is high and a packet is waiting.
+
+Classes and scheduling
+^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Queue
+     - Packet
+   * - prompt
+     - 64 records
+     - 3 beats
+   * - delayed
+     - 64 records
+     - 3 beats
+   * - singles list
+     - 8 singles per block
+     - 2 beats
+   * - snapshot
+     - packet buffer per block
+     - 1 + words
+
+Frame marks go first at the next packet boundary. Then a coincidence class
+whose queue holds at least ``HIGH_WATER`` records goes ahead of the singles
+list and snapshots, so coincidences are never displaced by lower classes.
+Otherwise a deficit round robin visits the four classes in the order above.
+A visited class with a packet adds its quantum (``QUANTUM_*``, beats) to its
+deficit and sends packets while the deficit covers the next packet's length.
+A class found empty has its deficit cleared. Inside the singles list and the
+snapshot class, a second deficit round robin visits the blocks in index order
+with the quantum ``8 * weight`` beats (a weight of 0 counts as 1). The order of
+packets between classes is free for verification, while the order within a
+class and within one block of the singles list is exact.
+
+Quanta and weights are shadowed and take effect at the next frame mark, or at
+once while ``CTRL.RUN`` is clear.
+
+Packet formats
+^^^^^^^^^^^^^^
+
+Every header beat has the type in bits 63:60, the length of the packet in
+beats (header included) in bits 59:52 and a block index in bits 51:47.
+Reserved bits are 0.
+
+Single (type 0, 2 beats):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 51:47
+     - block
+   * - 0
+     - 46:39
+     - crystal
+   * - 0
+     - 38:33
+     - X
+   * - 0
+     - 32:27
+     - Y
+   * - 0
+     - 26:23
+     - flags: bit 23 pile-up, 24 overrange, 25 stuck, 26 reserved
+   * - 0
+     - 15:0
+     - energy
+   * - 1
+     - 53:0
+     - time
+
+Prompt coincidence (type 1) and delayed coincidence (type 2), 3 beats:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 51:47
+     - block of A
+   * - 0
+     - 46:42
+     - block of B
+   * - 0
+     - 41:26
+     - time difference, signed, 1/64 sample
+   * - 1
+     - 63:56
+     - crystal of A
+   * - 1
+     - 53:0
+     - time of A
+   * - 2
+     - 63:48
+     - energy of A
+   * - 2
+     - 47:32
+     - energy of B
+   * - 2
+     - 31:24
+     - crystal of B
+   * - 2
+     - 23:20
+     - flags of A
+   * - 2
+     - 19:16
+     - flags of B
+
+Snapshot (type 3, 1 + words beats): the header carries the pre-trigger word
+count in bits 46:41 and bits 39:0 of ``TS(a)``. Each following beat is one
+sample instant, channel 0 in bits 15:0 up to channel 3 in bits 63:48, raw
+codes zero-extended.
+
+Frame mark (type 4, 2 + 2 x ``NUM_BLOCKS`` beats): the header carries the frame
+number in bits 31:0 and block field 0. Beat 1 holds the boundary time in bits
+53:0 (the count at the boundary with fraction 0). Then for each block ``b``
+in order, beat ``2 + 2b`` holds ``ACCEPTED`` in bits 31:0 and ``PILEUP`` in
+63:32, and beat ``3 + 2b`` holds ``LOSS`` in 31:0 and ``DEAD_TIME`` in 63:32,
+all as they stood at the boundary.
+
+Frames
+^^^^^^
+
+While ``CTRL.RUN`` is set and ``FRAME_PERIOD`` is not 0, a frame boundary
+occurs every ``FRAME_PERIOD`` sample instants, counted from the instant the
+run bit was set. Frame numbers restart at 0 when the run bit is set. Each
+boundary queues one frame mark. A boundary that finds the previous mark not
+yet sent is merged into it, and the mark carries the later number and values.
+
+Snapshots
+^^^^^^^^^
+
+Each lane writes the raw codes of every instant into a 128-instant ring. A hit
+that leaves the lane (after pile-up and no-time decisions), with
+``BLK_CTRL.SNAPSHOT`` and ``CTRL.SNAPSHOT`` set, steps the block's prescale
+counter. Every ``PRESCALE``-th such hit (every hit when it is 0 or 1) takes a
+snapshot of instants ``a - PRE`` to ``a + POST - 1`` (``PRE + POST`` from 1 to
+32). The words are copied from the ring into the block's snapshot packet
+buffer of 256 words, which the ring keeps recording into while the egress
+reads. A snapshot that does not fit in the free space of the packet buffer is
+dropped and counted in ``SNAPSHOT_DROP``. A snapshot never mixes instants from
+before and after a clear. If the ring was cleared within ``PRE`` instants
+before ``a``, the snapshot is dropped and counted as well.
+
+Registers
+---------
+
+The APB port is a 32-bit APB4 slave. Register accesses complete with
+``pready`` in the third cycle of the access phase (two wait states). A
+``TABLE_DATA`` access waits for a free table cycle and completes within 64
+cycles. ``paddr[1:0]`` must be 0. ``pprot`` is ignored.
+
+An access completes with ``pslverr`` and changes nothing when:
+
+* the address is not in the map, or belongs to a block at or above
+  ``NUM_BLOCKS``, or ``paddr[1:0]`` is not 0,
+* it writes a read-only register,
+* it writes with ``pstrb`` other than ``4'b1111``,
+* it writes a run-static register while ``CTRL.RUN`` is set or
+  ``STATUS.IDLE`` is clear,
+* it would leave ``COINC_DELAY`` at 0, above 1024, or at or below
+  ``2*WINDOW/64`` samples (that is, ``64*DELAY <= 2*WINDOW``),
+* it reaches ``TABLE_DATA`` with a table, block or index out of range.
+
+Access kinds: RW read and write, RO read only, SH shadowed (the write goes to
+the shadow and a read returns the shadow; the active copy changes at the
+block's apply), RS run-static (writable only while run is clear and the chip
+is idle), W1S write one to set.
+
+Global registers
+^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Kind
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4B474C01
+     - identification
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - 5:0 ``NUM_BLOCKS``, 12:8 ``SAMPLE_WIDTH``, 25:16 ``MERGE_DEPTH``
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - 0 RUN, 1 SINGLES (singles list), 2 SNAPSHOT
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x1
+     - 0 IDLE, 1 commit pending on any block
+   * - 0x010
+     - SYNC_VALUE_LO
+     - RW
+     - 0
+     - sync load value, bits 31:0
+   * - 0x014
+     - SYNC_VALUE_HI
+     - RW
+     - 0
+     - 15:0 sync load value, bits 47:32
+   * - 0x018
+     - TIME_LO
+     - RO
+     - 0
+     - time base count bits 31:0; a read latches bits 47:32 for TIME_HI
+   * - 0x01C
+     - TIME_HI
+     - RO
+     - 0
+     - 15:0 latched count bits 47:32
+   * - 0x020
+     - FRAME_PERIOD
+     - RW
+     - 0
+     - sample instants per frame, 0 for no frame marks
+   * - 0x024
+     - FRAME_NUMBER
+     - RO
+     - 0
+     - number of the last frame boundary
+   * - 0x028
+     - COMMIT
+     - W1S
+     - 0
+     - bit ``b`` commits block ``b``; a read shows pending commits
+   * - 0x030
+     - COINC_WINDOW
+     - RS
+     - 32
+     - 7:0 ``WINDOW``, 1/64 sample
+   * - 0x034
+     - COINC_DELAY
+     - RS
+     - 256
+     - 10:0 ``DELAY``, samples
+   * - 0x038
+     - COINC_POLICY
+     - RS
+     - 0x30
+     - 1:0 policy, 4 prompt enable, 5 delayed enable
+   * - 0x03C
+     - ENERGY_WINDOW
+     - RS
+     - 0xFFFF0000
+     - 15:0 ``ENERGY_LOW``, 31:16 ``ENERGY_HIGH``
+   * - 0x040
+     - ENERGY_SHIFT
+     - RS
+     - 0
+     - 3:0 ``ES``
+   * - 0x044
+     - HIGH_WATER
+     - RW
+     - 48
+     - 6:0 coincidence queue high-water mark, records
+   * - 0x050
+     - QUANTUM_PROMPT
+     - SH
+     - 96
+     - 15:0 beats
+   * - 0x054
+     - QUANTUM_DELAYED
+     - SH
+     - 96
+     - 15:0 beats
+   * - 0x058
+     - QUANTUM_SINGLES
+     - SH
+     - 64
+     - 15:0 beats
+   * - 0x05C
+     - QUANTUM_SNAPSHOT
+     - SH
+     - 64
+     - 15:0 beats
+   * - 0x060
+     - TABLE_ADDR
+     - RW
+     - 0
+     - 11:0 index, 20:16 block, 25:24 table (0 walk, 1 position, 2 calibration)
+   * - 0x064
+     - TABLE_DATA
+     - RW
+     - none
+     - entry at ``TABLE_ADDR``; every access then adds one to the index
+   * - 0x080 + 4i
+     - PAIR_MAP_i
+     - RS
+     - all ones
+     - bit ``j`` allows blocks ``i`` and ``j`` together
+   * - 0x100
+     - PROMPTS
+     - RO
+     - 0
+     - prompt records queued
+   * - 0x104
+     - DELAYED
+     - RO
+     - 0
+     - delayed records queued
+   * - 0x108
+     - KILLED_MULTIPLES
+     - RO
+     - 0
+     - candidates not reported by the policy, both windows
+   * - 0x10C
+     - WINDOW_OVERFLOWS
+     - RO
+     - 0
+     - singles refused by a window array
+   * - 0x110
+     - DELAY_LINE_DROPS
+     - RO
+     - 0
+     - singles not copied into the delay line
+   * - 0x114
+     - SYNCS_IGNORED
+     - RO
+     - 0
+     - sync pulses not accepted
+
+The walk table entry is 8 bits (bits 7:0 of ``TABLE_DATA``, index 0 to 31),
+the position entry 8 bits (index 0 to 4095, ``64*Y + X``) and the
+calibration entry 25 bits (index 0 to 255). Reads return the entry
+zero-extended.
+
+Per-block registers
+^^^^^^^^^^^^^^^^^^^
+
+Block ``b`` has its registers at ``0x1000 + 0x100*b``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Kind
+     - Reset
+     - Fields
+   * - 0x00
+     - BLK_CTRL
+     - SH
+     - 0
+     - 0 ENABLE, 1 DOUBLE, 2 REJECT, 3 SNAPSHOT, 4 SINGLES, 5 BYPASS
+   * - 0x04
+     - WINDOWS
+     - SH
+     - 0x04081010
+     - 5:0 ``m1``, 13:8 ``m2``, 21:16 ``L``, 29:24 ``G`` (0 to 63)
+   * - 0x08
+     - CFT
+     - SH
+     - 0x00006602
+     - 3:0 ``d``, 15:8 ``K``, 20:16 ``WALK_SHIFT``
+   * - 0x0C
+     - HOLDOFF
+     - SH
+     - 24
+     - 7:0 ``H``
+   * - 0x10
+     - BASELINE
+     - SH
+     - 4
+     - 2:0 ``B``
+   * - 0x14
+     - ARRIVAL_THRESH
+     - SH
+     - 0x00400
+     - 19:0, compared with ``F``
+   * - 0x18
+     - STUCK_LIMIT
+     - SH
+     - 0
+     - 15:0 instants, 0 for off
+   * - 0x1C
+     - TOKEN
+     - SH
+     - 0
+     - 15:0 rate, 23:16 depth (0 for no limit)
+   * - 0x20
+     - BUFFER
+     - SH
+     - see below
+     - 7:0 ``RESERVED``, 25:16 ``CAP``
+   * - 0x24
+     - COARSE_OFFSET
+     - RS
+     - 0
+     - 9:0 signed, 1/64 sample
+   * - 0x28
+     - SNAPSHOT
+     - SH
+     - 0x00001004
+     - 5:0 ``PRE``, 13:8 ``POST``, 23:16 ``PRESCALE``
+   * - 0x2C
+     - WEIGHT
+     - SH
+     - 0x00000101
+     - 7:0 singles-list weight, 15:8 snapshot weight
+   * - 0x30 + 4c
+     - CHANNEL_c
+     - SH
+     - 0x40000000
+     - 15:0 ``PEDESTAL_c``, 31:16 ``GAIN_c``
+   * - 0x40 + 4c
+     - INV_TAU1_c
+     - SH
+     - 0
+     - 15:0
+   * - 0x50 + 4c
+     - INV_TAU2_c
+     - SH
+     - 0
+     - 15:0
+   * - 0x60 + 4c
+     - THRESH_c
+     - SH
+     - 0x7FFFF
+     - 19:0, signed compare with ``y_c``
+   * - 0x70
+     - BLK_STATUS
+     - RO
+     - 0
+     - 2:0 state (0 disabled, 1 idle, 2 busy, 3 drain, 4 settle, 5 unlocked),
+       7:4 stuck channels, 8 commit pending, 9 baseline valid
+
+The reset value of ``BUFFER`` has ``CAP`` = ``MERGE_DEPTH`` and
+``RESERVED`` = ``MERGE_DEPTH / (2*NUM_BLOCKS)``. Window fields outside their legal range are clamped when applied (``m1``,
+``m2`` and ``L`` to 2..32, ``d`` to 1..8, ``B`` to 0..7, and ``PRE + POST`` to
+1..32 by cutting ``POST``).
+
+Per-block counters, 32 bits, read only, wrapping, cleared only by reset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x80
+     - ACCEPTED
+     - singles written into the singles buffer
+   * - 0x84
+     - PILEUP
+     - pile-up arrivals, plus rejected hits
+   * - 0x88
+     - DRAIN_LOSS
+     - arrivals in drain or settle, and hits abandoned on a tag error
+   * - 0x8C
+     - ADMISSION_DROP
+     - singles without a token
+   * - 0x90
+     - BUFFER_FULL_DROP
+     - singles refused for space
+   * - 0x94
+     - LATE_DROP
+     - singles older than the horizon
+   * - 0x98
+     - INVALID_ENERGY
+     - hits with an energy sum at or below 0
+   * - 0x9C
+     - DISABLED_CRYSTAL
+     - hits on a disabled crystal
+   * - 0xA0
+     - NO_TIME
+     - hits without a qualified channel or crossing
+   * - 0xA4
+     - DEAD_TIME
+     - instants in busy, drain or settle while run is set
+   * - 0xA8
+     - TAG_ERRORS
+     - losses of lock
+   * - 0xAC
+     - OVERRANGE
+     - overrange samples
+   * - 0xB0
+     - STUCK_EVENTS
+     - entries into the stuck state
+   * - 0xB4
+     - SINGLES_LIST_DROP
+     - singles-list entries refused
+   * - 0xB8
+     - SNAPSHOT_DROP
+     - snapshots refused
+   * - 0xBC
+     - LOSS
+     - sum of the drain, admission, buffer-full, late, invalid-energy,
+       disabled-crystal and no-time counts
+
+Accounting
+----------
+
+For every block, once the chip is idle::
+
+   injected pulses = ACCEPTED + PILEUP + DRAIN_LOSS + ADMISSION_DROP
+                   + BUFFER_FULL_DROP + LATE_DROP + INVALID_ENERGY
+                   + DISABLED_CRYSTAL + NO_TIME
+
+provided every injected pulse gives one arrival (amplitude above the arrival
+threshold, at least R from its neighbour) while ``CTRL.RUN`` is set. Output
+drops are reconciled separately: with the singles list enabled for the block,
+``ACCEPTED`` equals the singles-list packets delivered for it plus
+``SINGLES_LIST_DROP``. ``TAG_ERRORS``, ``OVERRANGE`` and ``DEAD_TIME`` count
+events, samples and instants, not pulses.
+
+Reconfiguration
+---------------
+
+Writing 1 to bit ``b`` of ``COMMIT`` marks block ``b`` pending. The commit
+starts at the next frame boundary, or at the next instant when ``CTRL.RUN`` is
+clear or ``FRAME_PERIOD`` is 0. A busy block first finishes its hit. The block
+then spends 32 instants in drain, which is longer than the time a hit needs to
+leave the lane and the block builder. At the end of drain the shadow copy
+becomes active, the block's filter state, history, baseline, stuck detection
+and token bucket are cleared, and the block enters settle. A commit to a
+disabled block or one that disables the block is applied the same way.
+
+Settle has a fill phase of ``m + L + d`` instants (with the new settings), then
+a baseline phase that ends at the first baseline update after the clear. The
+block is then idle. Arrivals in drain or settle are drain losses. A relock
+after a tag error enters settle the same way, without drain. A commit written
+while the block is already in drain or settle is kept pending and starts at
+the next boundary after the block is idle. Dead time counts every busy, drain
+and settle instant while ``CTRL.RUN`` is set.
+
+Tables are written directly and are not shadowed. They should be written while
+the block is disabled. A write while the block runs takes effect between two
+lookups: each lookup sees either the old or the new entry.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - APB table write and a lookup of the same table
+     - the lookup goes first, and the APB access waits with ``pready`` low
+   * - APB read of a counter and its increment in the same cycle
+     - the read returns the value before the increment
+   * - commit while the block is busy
+     - the hit finishes under the old settings, then drain and apply
+   * - commit while the block is in drain or settle
+     - kept pending, started at the first boundary after settle
+   * - two commits before a boundary
+     - one apply, with the shadow as it stands at the end of drain
+   * - shadow write during drain
+     - taken if it lands before the end of drain
+   * - equal times from two blocks
+     - the lower block is released first, and both can pair
+   * - equal times of an original and a delayed copy
+     - the original goes first
+   * - ``sync`` in the cycle an APB write sets ``CTRL.RUN``
+     - decided on the run bit before the write, so the sync is accepted when
+       the chip is idle
+   * - run-static write in the cycle a single enters the lanes' idle check
+     - decided on ``STATUS.IDLE`` of the cycle the write completes
+   * - frame boundary and a quanta write
+     - a write that completes before the boundary cycle is applied at it
+   * - arrival and the end of busy at the same instant
+     - the block is idle at ``a + Heff``, so the arrival opens a hit
