@@ -1,0 +1,161 @@
+# Kinglet-DAQ lint, elaboration and simulation
+
+SHELL := bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+RTL_F := rtl/kgl_rtl.f
+SIM_F := rtl/kgl_sim.f
+DV_F := dv/kgl_dv.f
+VLT := lint/kgl.vlt
+SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/checkers/*.sv) $(RTL_F) $(SIM_F) $(DV_F) $(VLT)
+
+comma := ,
+
+# Configurations: a top module, optionally followed by @ and comma-separated
+# parameter overrides, for example kgl_fifo@DEPTH=5,WIDTH=16
+WRAPPER_CONFIGS := \
+  kgl_reset_sync \
+  kgl_reset_sync@STAGES=3 \
+  kgl_skid@WIDTH=1 \
+  kgl_skid@WIDTH=100 \
+  kgl_fifo@DEPTH=1,WIDTH=1 \
+  kgl_fifo@DEPTH=5,WIDTH=16 \
+  kgl_fifo@DEPTH=16,WIDTH=70 \
+  kgl_rr_arb@N=2 \
+  kgl_rr_arb@N=5 \
+  kgl_rr_arb@N=32 \
+  kgl_ram_1r1w@DEPTH=64,WIDTH=64 \
+  kgl_ram_1r1w@DEPTH=128,WIDTH=72 \
+  kgl_ram_1r1w@DEPTH=200,WIDTH=100 \
+  kgl_ram_1r1w@DEPTH=64,WIDTH=100 \
+  kgl_ram_1r1w@DEPTH=32,WIDTH=138 \
+  kgl_ram_1rw@DEPTH=256,WIDTH=16 \
+  kgl_ram_1rw@DEPTH=256,WIDTH=128 \
+  kgl_ram_1rw@DEPTH=1024,WIDTH=20 \
+  kgl_ram_1rw@DEPTH=512,WIDTH=9 \
+  kgl_ram_1rw@DEPTH=300,WIDTH=100
+
+LINT_TOPS ?= $(WRAPPER_CONFIGS)
+ELAB_TOPS ?= $(WRAPPER_CONFIGS)
+
+config_top = $(firstword $(subst @, ,$(1)))
+config_params = $(subst $(comma), ,$(word 2,$(subst @, ,$(1))))
+config_name = $(subst $(comma),_,$(subst =,-,$(subst @,__,$(1))))
+$(foreach config,$(sort $(LINT_TOPS) $(ELAB_TOPS)),\
+  $(eval CONFIG_$(call config_name,$(config)) := $(config)))
+
+lint_stamp = $(BUILD)/lint/$(call config_name,$(1)).ok
+elab_stamp = $(BUILD)/elab/$(call config_name,$(1)).ok
+LINT_STAMPS := $(foreach config,$(LINT_TOPS),$(call lint_stamp,$(config)))
+ELAB_STAMPS := $(foreach config,$(ELAB_TOPS),$(call elab_stamp,$(config)))
+LINT_ITEMS := $(foreach config,$(LINT_TOPS),$(call lint_stamp,$(config)):$(config))
+ELAB_ITEMS := $(foreach config,$(ELAB_TOPS),$(call elab_stamp,$(config)):$(config))
+
+# Tests: every test directory is one Verilator build of all its .sv files,
+# run once per seed. The top is tb_<dir> unless TB_<dir> names another one.
+# Per test a group may also set SEEDS_<dir>, PLUSARGS_<dir>, VFLAGS_<dir> and
+# SRCS_<dir> (extra .sv, .c or .cpp files). A run passes when it exits with 0,
+# prints "PASS <top>" and prints no error.
+UNIT_TESTS := $(sort $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
+LANE_TESTS ?=
+TOP_TESTS ?=
+TESTS := $(UNIT_TESTS) $(LANE_TESTS) $(TOP_TESTS)
+SEEDS ?= 1 2 3
+TEST_TIMEOUT ?= 1200
+
+$(foreach test,$(TESTS),$(eval TEST_DIR_$(notdir $(test)) := $(test)))
+test_seeds = $(or $(SEEDS_$(1)),$(SEEDS))
+test_top = $(or $(TB_$(1)),tb_$(1))
+RUN_STAMPS := $(foreach test,$(notdir $(TESTS)),\
+  $(foreach seed,$(call test_seeds,$(test)),$(BUILD)/sim/$(test)/seed$(seed).pass))
+RUN_ITEMS := $(foreach test,$(notdir $(TESTS)),\
+  $(foreach seed,$(call test_seeds,$(test)),$(BUILD)/sim/$(test)/seed$(seed).pass:$(call test_top,$(test))/seed=$(seed)))
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+  --timescale 1ns/1ps -j $(JOBS)
+SIM_RUN_FLAGS := +verilator+rand+reset+2
+
+# Prints one line per item and a count, and fails if any item failed.
+# $(1) kind, $(2) items as stamp:label, $(3) closing line format
+define summarize
+  passed=0; failed=0; \
+  for item in $(2); do \
+    stamp=$${item%%:*}; label=$${item#*:}; \
+    if [ -f $$stamp ]; then \
+      echo "PASS $(1) $$label"; passed=$$((passed + 1)); \
+    else \
+      log=$${stamp%.*}.log; [ -f $$log ] || log=$${stamp%/*}/build.log; \
+      echo "FAIL $(1) $$label (see $$log)"; failed=$$((failed + 1)); \
+    fi; \
+  done; \
+  printf "$(3)\n" $$passed $$failed | tee $(BUILD)/$(1).summary; \
+  [ $$failed -eq 0 ]
+endef
+
+.PHONY: all lint elab test clean FORCE
+
+all: lint test elab
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	@rm -f $(LINT_STAMPS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(LINT_STAMPS) > $(BUILD)/lint.log 2>&1 || true
+	@$(call summarize,lint,$(LINT_ITEMS),lint: %d clean$(comma) %d with findings)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@rm -f $(ELAB_STAMPS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(ELAB_STAMPS) > $(BUILD)/elab.log 2>&1 || true
+	@$(call summarize,elab,$(ELAB_ITEMS),elab: %d clean$(comma) %d with findings)
+
+test:
+	@mkdir -p $(BUILD)/sim
+	@rm -f $(RUN_STAMPS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RUN_STAMPS) > $(BUILD)/test.log 2>&1 || true
+	@$(call summarize,test,$(RUN_ITEMS),%d passed$(comma) %d failed)
+
+# Verilator -Wall and slang on one configuration
+$(BUILD)/lint/%.ok: FORCE
+	@mkdir -p $(@D)
+	@$(VERILATOR) --lint-only -Wall $(VLT) -f $(SIM_F) \
+	  --top-module $(call config_top,$(CONFIG_$*)) \
+	  $(addprefix -G,$(call config_params,$(CONFIG_$*))) > $(@D)/$*.log 2>&1
+	@$(SLANG) -q -Werror -f $(SIM_F) --top $(call config_top,$(CONFIG_$*)) \
+	  $(foreach param,$(call config_params,$(CONFIG_$*)),-G $(param)) >> $(@D)/$*.log 2>&1
+	@touch $@
+
+# Yosys elaboration of one configuration
+$(BUILD)/elab/%.ok: FORCE
+	@mkdir -p $(@D)
+	@KGL_TOP=$(call config_top,$(CONFIG_$*)) KGL_PARAMS="$(call config_params,$(CONFIG_$*))" \
+	  KGL_FILELIST=$(RTL_F) TMPDIR=/tmp $(YOSYS) -c syn/elab.tcl > $(@D)/$*.log 2>&1
+	@touch $@
+
+.SECONDEXPANSION:
+
+# One Verilator build per test directory
+$(BUILD)/sim/%/simv: $$(wildcard $$(TEST_DIR_$$*)/*.sv) $$(SRCS_$$*) $(SOURCES)
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VFLAGS_$*) --Mdir $(@D) -o simv --top-module $(call test_top,$*) \
+	  $(VLT) -f $(SIM_F) -f $(DV_F) $(wildcard $(TEST_DIR_$*)/*.sv) $(SRCS_$*) \
+	  > $(@D)/build.log 2>&1
+
+# One run; it passes on exit code 0 with the PASS line and no error
+$(BUILD)/sim/%.pass: $$(@D)/simv FORCE
+	@rm -f $@ $(BUILD)/sim/$*.log
+	@cd $(@D) && timeout $(TEST_TIMEOUT) ./simv $(SIM_RUN_FLAGS) \
+	  +verilator+seed+$(patsubst seed%,%,$(*F)) +seed=$(patsubst seed%,%,$(*F)) \
+	  $(PLUSARGS_$(*D)) > $(*F).log 2>&1
+	@grep -q '^PASS $(call test_top,$(*D))$$' $(BUILD)/sim/$*.log
+	@! grep -qE '^FAIL|%Error|%Fatal' $(BUILD)/sim/$*.log
+	@touch $@
+
+FORCE:
+
+clean:
+	rm -rf $(BUILD)

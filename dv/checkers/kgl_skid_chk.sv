@@ -1,0 +1,73 @@
+// Assertions for kgl_skid
+module kgl_skid_chk #(
+    parameter int unsigned WIDTH = 8
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic [WIDTH-1:0] in_data,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [WIDTH-1:0] out_data
+);
+
+  logic       push;
+  logic       pop;
+  logic [1:0] occupancy_q;
+  logic       rst_n_past;
+
+  assign push = in_valid && in_ready;
+  assign pop  = out_valid && out_ready;
+
+  // Words held
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupancy_q <= '0;
+    end else begin
+      occupancy_q <= occupancy_q + 2'(push) - 2'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rst_n_past <= rst_n;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Handshakes
+  a_in_valid_held :
+  assert property (in_valid && !in_ready |=> in_valid);
+  a_in_data_stable :
+  assert property (in_valid && !in_ready |=> $stable(in_data));
+  a_out_valid_held :
+  assert property (out_valid && !out_ready |=> out_valid);
+  a_out_data_stable :
+  assert property (out_valid && !out_ready |=> $stable(out_data));
+
+  // Two entries and full throughput
+  a_no_overflow :
+  assert property (occupancy_q <= 2'd2);
+  a_out_valid_when_held :
+  assert property (out_valid == (occupancy_q != '0));
+  a_in_ready_when_room :
+  assert property (rst_n_past |-> in_ready == (occupancy_q != 2'd2));
+  a_full_throughput :
+  assert property (out_ready |=> in_ready);
+
+  // Reset and the first cycle after it
+  a_reset_values :
+  assert property (disable iff (1'b0) !rst_n |-> !in_ready && !out_valid);
+  a_first_cycle_idle :
+  assert property (!rst_n_past |-> !in_ready && !out_valid);
+
+  // Known outputs
+  a_known_control :
+  assert property (!$isunknown({in_ready, out_valid}));
+  a_known_data :
+  assert property (out_valid |-> !$isunknown(out_data));
+
+endmodule

@@ -1,0 +1,8 @@
+// Checkers and their binds, paths relative to the repository root
+dv/checkers/kgl_reset_sync_chk.sv
+dv/checkers/kgl_skid_chk.sv
+dv/checkers/kgl_fifo_chk.sv
+dv/checkers/kgl_rr_arb_chk.sv
+dv/checkers/kgl_ram_1r1w_chk.sv
+dv/checkers/kgl_ram_1rw_chk.sv
+dv/checkers/kgl_common_bind.sv

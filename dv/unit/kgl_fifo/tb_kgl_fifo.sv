@@ -1,0 +1,65 @@
+// Unit test of kgl_fifo at several depths and widths
+module tb_kgl_fifo;
+
+  localparam int unsigned BENCHES = 4;
+  localparam int unsigned CYCLE_LIMIT = 200_000;
+
+  logic                      clk = 1'b0;
+  logic        [BENCHES-1:0] done;
+  int unsigned               cycles = 0;
+  int unsigned               seed;
+
+  always #2 clk = ~clk;
+
+  tb_kgl_fifo_bench #(
+      .DEPTH(1),
+      .WIDTH(1)
+  ) u_depth1 (
+      .clk (clk),
+      .done(done[0])
+  );
+
+  tb_kgl_fifo_bench #(
+      .DEPTH(4),
+      .WIDTH(8)
+  ) u_depth4 (
+      .clk (clk),
+      .done(done[1])
+  );
+
+  tb_kgl_fifo_bench #(
+      .DEPTH(5),
+      .WIDTH(16)
+  ) u_depth5 (
+      .clk (clk),
+      .done(done[2])
+  );
+
+  tb_kgl_fifo_bench #(
+      .DEPTH(16),
+      .WIDTH(70)
+  ) u_depth16 (
+      .clk (clk),
+      .done(done[3])
+  );
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    wait (&done);
+    $display("PASS tb_kgl_fifo");
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > CYCLE_LIMIT) begin
+      $display("FAIL tb_kgl_fifo: watchdog after %0d cycles", cycles);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,47 @@
+// Unit test of kgl_skid at two widths
+module tb_kgl_skid;
+
+  localparam int unsigned BENCHES = 2;
+  localparam int unsigned CYCLE_LIMIT = 200_000;
+
+  logic                      clk = 1'b0;
+  logic        [BENCHES-1:0] done;
+  int unsigned               cycles = 0;
+  int unsigned               seed;
+
+  always #2 clk = ~clk;
+
+  tb_kgl_skid_bench #(
+      .WIDTH(1)
+  ) u_width1 (
+      .clk (clk),
+      .done(done[0])
+  );
+
+  tb_kgl_skid_bench #(
+      .WIDTH(100)
+  ) u_width100 (
+      .clk (clk),
+      .done(done[1])
+  );
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    wait (&done);
+    $display("PASS tb_kgl_skid");
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > CYCLE_LIMIT) begin
+      $display("FAIL tb_kgl_skid: watchdog after %0d cycles", cycles);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+// Reset synchronizer, asynchronous assert and synchronous release
+module kgl_reset_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_sync_n
+);
+
+  logic [STAGES-1:0] sync_q;
+
+  if (STAGES < 2) begin : g_stages_check
+    $error("kgl_reset_sync needs at least two stages");
+  end
+
+  // Release shifts in from the bottom
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_sync_n = sync_q[STAGES-1];
+
+endmodule
