@@ -40,8 +40,15 @@ WRAPPER_CONFIGS := \
   kgl_ram_1rw@DEPTH=512,WIDTH=9 \
   kgl_ram_1rw@DEPTH=300,WIDTH=100
 
-LINT_TOPS ?= $(WRAPPER_CONFIGS)
-ELAB_TOPS ?= $(WRAPPER_CONFIGS)
+UNIT_CONFIGS := \
+  kgl_blockbuild@NUM_BLOCKS=4 \
+  kgl_blockbuild@NUM_BLOCKS=32 \
+  kgl_admit@NUM_BLOCKS=4,MERGE_DEPTH=64 \
+  kgl_admit@NUM_BLOCKS=16,MERGE_DEPTH=128 \
+  kgl_admit@NUM_BLOCKS=32,MERGE_DEPTH=512
+
+LINT_TOPS ?= $(WRAPPER_CONFIGS) $(UNIT_CONFIGS)
+ELAB_TOPS ?= $(WRAPPER_CONFIGS) $(UNIT_CONFIGS)
 
 config_top = $(firstword $(subst @, ,$(1)))
 config_params = $(subst $(comma), ,$(word 2,$(subst @, ,$(1))))
@@ -65,6 +72,11 @@ UNIT_TESTS := $(sort $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 LANE_TESTS ?=
 TOP_TESTS ?=
 TESTS := $(UNIT_TESTS) $(LANE_TESTS) $(TOP_TESTS)
+
+# C reference model and waveform generator
+include dv/model/model.mk
+include dv/model/wavegen.mk
+MODEL_CHECKS := model-check wavegen-check
 SEEDS ?= 1 2 3
 TEST_TIMEOUT ?= 1200
 
@@ -75,6 +87,8 @@ RUN_STAMPS := $(foreach test,$(notdir $(TESTS)),\
   $(foreach seed,$(call test_seeds,$(test)),$(BUILD)/sim/$(test)/seed$(seed).pass))
 RUN_ITEMS := $(foreach test,$(notdir $(TESTS)),\
   $(foreach seed,$(call test_seeds,$(test)),$(BUILD)/sim/$(test)/seed$(seed).pass:$(call test_top,$(test))/seed=$(seed)))
+RUN_STAMPS += $(foreach check,$(MODEL_CHECKS),$(BUILD)/sim/$(check).pass)
+RUN_ITEMS += $(foreach check,$(MODEL_CHECKS),$(BUILD)/sim/$(check).pass:$(check))
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   --timescale 1ns/1ps -j $(JOBS)
@@ -153,6 +167,13 @@ $(BUILD)/sim/%.pass: $$(@D)/simv FORCE
 	  $(PLUSARGS_$(*D)) > $(*F).log 2>&1
 	@grep -q '^PASS $(call test_top,$(*D))$$' $(BUILD)/sim/$*.log
 	@! grep -qE '^FAIL|%Error|%Fatal' $(BUILD)/sim/$*.log
+	@touch $@
+
+# Self-tests of the C model and the generator
+$(BUILD)/sim/%-check.pass: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@$(MAKE) --no-print-directory $*-check > $(BUILD)/sim/$*-check.log 2>&1
 	@touch $@
 
 FORCE:

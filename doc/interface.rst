@@ -177,14 +177,15 @@ in ``TAG_ERRORS``, abandons the instant in progress, becomes unlocked and waits
 for the next valid tag-0 sample. An open hit is abandoned and counted as a
 drain loss. On relocking, the block clears its filter state and settles as
 after an apply (see Reconfiguration). Samples of a disabled block and samples
-received while unlocked are ignored and counted nowhere.
+received while unlocked are ignored and counted nowhere. A bad cycle that
+carries a valid tag 0 does not relock in that cycle.
 
 Channel chain
 -------------
 
 The chain works per channel ``c`` on the instants ``n`` of a lane, counted
-from the first instant after the last *clear* (an enable, an apply or a
-relock). Every history value before that instant reads as zero: ``x[k]``,
+from the first instant after the last *clear*. A clear happens at every lock,
+which includes the first lock after an enable, and at every apply. Every history value before that instant reads as zero: ``x[k]``,
 ``y1[k]`` and ``y[k]`` are 0 for ``k`` before the clear. All arithmetic is on
 two's complement integers. ``>>>`` is an arithmetic shift right (floor
 division by a power of two), and ``sat_HW(v)`` clamps ``v`` to
@@ -201,10 +202,11 @@ Ingress
    * - raw code
      - ``r`` unsigned, SW bits
    * - overrange
-     - ``r == 0`` or ``r == 2^SW - 1``; each such sample counts one in
-       ``OVERRANGE`` and marks an open hit with the overrange flag
+     - ``r == 0`` or ``r == 2^SW - 1``; each such sample of a completed
+       instant counts one in ``OVERRANGE``
    * - pedestal
-     - ``s = r - PEDESTAL_c``, signed SW + 1 bits
+     - ``s = r - PEDESTAL_c``, signed SW + 1 bits, with the low SW bits of
+       ``PEDESTAL_c``
    * - gain
      - ``x = (s * GAIN_c + 2^13) >>> 14``, ``GAIN_c`` unsigned with 1.0 =
        16384; ``|x| < 2^(SW+2)`` always, so no saturation
@@ -257,12 +259,15 @@ The block has one leading-edge detector on the sum of its four channels::
    F[n] = Y[n] - Y[n-2]
 
 There is an *arrival* at instant ``n`` when ``F[n] >= ARRIVAL_THRESH`` and
-``F[n-1] < ARRIVAL_THRESH`` (``F`` before the clear is 0). Two pulses on one
+``F[n-1] < ARRIVAL_THRESH`` (``F`` before the clear is 0). The threshold is
+unsigned and the comparison signed. Two pulses on one
 block are resolved when they are at least R = 8 instants apart for pulses with
 a rise time constant of up to one sample. Closer pulses may give one arrival,
 which is the physical pulse-pair limit of the detector and is not counted
 anywhere. The testbench generator never places two pulses on one block closer
-than R.
+than R, except on the flooded block of the isolation test, which at 20 M
+triggers/s must pack pulses 4 instants apart. That block's own counts are then
+not exact, and the test compares only the other blocks.
 
 Hit formation
 ^^^^^^^^^^^^^
@@ -271,7 +276,7 @@ Each block has one state: disabled, unlocked, idle, busy, drain or settle.
 Every arrival of an enabled, locked block while ``CTRL.RUN`` is set has
 exactly one outcome, taken in this order:
 
-#. busy: a *pile-up arrival*. It counts one in ``PILEUP`` and marks the open
+#. busy, with no commit taken: a *pile-up arrival*. It counts one in ``PILEUP`` and marks the open
    hit as piled up.
 #. drain or settle: a *drain loss*, counted in ``DRAIN_LOSS``.
 #. idle with the protection interval running: a pile-up arrival, counted in
@@ -357,7 +362,8 @@ Pile-up classes
 
 A hit leaves the lane at ``a + Heff``. A hit marked as piled up is dropped
 when ``BLK_CTRL.REJECT`` is set, and its own arrival is counted once more in
-``PILEUP``. Otherwise it continues with the pile-up flag set. The overrange
+``PILEUP``. A hit that is both rejected and without a time counts in
+``PILEUP`` only. Otherwise it continues with the pile-up flag set. The overrange
 flag is set when any sample of the block from ``a`` to ``p`` was overrange,
 and the stuck flag when any channel was stuck at ``a``.
 
@@ -430,6 +436,10 @@ single (admitted or not) at ``t'``::
    admit when level >= 2^16, then level = level - 2^16
 
 A single without a token is dropped and counted in ``ADMISSION_DROP``.
+``t - t'`` is taken as an unsigned 48-bit difference. Every single that
+reaches admission updates ``t'`` and the level, whatever its outcome. The
+checks are made in this order: token, late rule, buffer space. The first that
+fails decides the single's one counter.
 
 Buffer entries
 ^^^^^^^^^^^^^^
@@ -527,9 +537,9 @@ equal times. The delayed processor runs the same candidate rules and policy on
 this stream, with one change: a pair is only formed between a copy and an
 original, and partners are counted the same way. For a reported pair, ``A`` is
 the single whose copy was delayed and ``B`` the original, and the time
-difference is ``t(B) - t(A) - 64*DELAY``, from ``-WINDOW`` to ``WINDOW``. A
-delayed pair is reported only when the block of ``A`` is below the block of
-``B``. That keeps the delayed window as wide as the prompt window (2 x
+difference is ``t(B) - t(A) - 64*DELAY``, from ``-WINDOW`` to ``WINDOW``. The
+time of ``A`` in the record is its original time. A delayed pair is reported
+only when the block of ``A`` is below the block of ``B``. That keeps the delayed window as wide as the prompt window (2 x
 ``WINDOW`` per block pair), so subtraction of delayed from prompt counts
 removes randoms without removing true coincidences. Delayed records come out in
 merged order of the later of the two, then of the earlier. Pairs left out by
@@ -538,7 +548,9 @@ of ``COINC_POLICY`` clear, that window reports and counts nothing.
 
 The delay line holds 256 singles. A single that finds it full is not copied
 and counts one in ``DELAY_LINE_DROPS``. Each window array holds one alive
-single per block. A single that finds its block's entry still alive counts one
+single per block and input stream, so the delayed processor keeps originals
+and copies apart. A single is alive until the progress passes its time plus
+``2*WINDOW``, when every pair it can be part of is decided. A single that finds its block's entry still alive counts one
 in ``WINDOW_OVERFLOWS`` and takes part in no pair. With legal settings neither
 happens below 28 M singles/s.
 
@@ -587,8 +599,9 @@ with the quantum ``8 * weight`` beats (a weight of 0 counts as 1). The order of
 packets between classes is free for verification, while the order within a
 class and within one block of the singles list is exact.
 
-Quanta and weights are shadowed and take effect at the next frame mark, or at
-once while ``CTRL.RUN`` is clear.
+Quanta and the per-block ``WEIGHT`` registers are shadowed and take effect
+at the next frame boundary, or at once while ``CTRL.RUN`` is clear. They do
+not wait for a block commit.
 
 Packet formats
 ^^^^^^^^^^^^^^
@@ -683,24 +696,28 @@ Frames
 
 While ``CTRL.RUN`` is set and ``FRAME_PERIOD`` is not 0, a frame boundary
 occurs every ``FRAME_PERIOD`` sample instants, counted from the instant the
-run bit was set. Frame numbers restart at 0 when the run bit is set. Each
+run bit was set. The first boundary of a run carries frame number 0. Each
 boundary queues one frame mark. A boundary that finds the previous mark not
 yet sent is merged into it, and the mark carries the later number and values.
 
 Snapshots
 ^^^^^^^^^
 
-Each lane writes the raw codes of every instant into a 128-instant ring. A hit
+Each lane writes the raw codes of every instant into a 256-instant ring,
+long enough to hold ``a - PRE`` until the hit leaves the lane at
+``a + Heff``. A hit
 that leaves the lane (after pile-up and no-time decisions), with
 ``BLK_CTRL.SNAPSHOT`` and ``CTRL.SNAPSHOT`` set, steps the block's prescale
-counter. Every ``PRESCALE``-th such hit (every hit when it is 0 or 1) takes a
+counter, which restarts at a clear. Hits number ``PRESCALE``,
+``2*PRESCALE`` and so on (every hit when it is 0 or 1) take a
 snapshot of instants ``a - PRE`` to ``a + POST - 1`` (``PRE + POST`` from 1 to
 32). The words are copied from the ring into the block's snapshot packet
 buffer of 256 words, which the ring keeps recording into while the egress
 reads. A snapshot that does not fit in the free space of the packet buffer is
 dropped and counted in ``SNAPSHOT_DROP``. A snapshot never mixes instants from
 before and after a clear. If the ring was cleared within ``PRE`` instants
-before ``a``, the snapshot is dropped and counted as well.
+before ``a``, or a clear comes before ``a + POST``, the snapshot is dropped and
+counted as well.
 
 Registers
 ---------
@@ -718,13 +735,13 @@ An access completes with ``pslverr`` and changes nothing when:
 * it writes with ``pstrb`` other than ``4'b1111``,
 * it writes a run-static register while ``CTRL.RUN`` is set or
   ``STATUS.IDLE`` is clear,
-* it would leave ``COINC_DELAY`` at 0, above 1024, or at or below
-  ``2*WINDOW/64`` samples (that is, ``64*DELAY <= 2*WINDOW``),
+* it writes ``COINC_DELAY`` or ``COINC_WINDOW`` so that ``DELAY`` would be 0,
+  above 1024, or ``64*DELAY <= 2*WINDOW``,
 * it reaches ``TABLE_DATA`` with a table, block or index out of range.
 
 Access kinds: RW read and write, RO read only, SH shadowed (the write goes to
 the shadow and a read returns the shadow; the active copy changes at the
-block's apply), RS run-static (writable only while run is clear and the chip
+block's apply), SF shadowed like SH but applied at the next frame boundary, RS run-static (writable only while run is clear and the chip
 is idle), W1S write one to set.
 
 Global registers
@@ -807,7 +824,7 @@ Global registers
      - COINC_POLICY
      - RS
      - 0x30
-     - 1:0 policy, 4 prompt enable, 5 delayed enable
+     - 1:0 policy (3 acts as 0), 4 prompt enable, 5 delayed enable
    * - 0x03C
      - ENERGY_WINDOW
      - RS
@@ -852,7 +869,8 @@ Global registers
      - TABLE_DATA
      - RW
      - none
-     - entry at ``TABLE_ADDR``; every access then adds one to the index
+     - entry at ``TABLE_ADDR``; every access without error then adds one to
+       the index, which wraps at 4096
    * - 0x080 + 4i
      - PAIR_MAP_i
      - RS
@@ -964,7 +982,7 @@ Block ``b`` has its registers at ``0x1000 + 0x100*b``.
      - 5:0 ``PRE``, 13:8 ``POST``, 23:16 ``PRESCALE``
    * - 0x2C
      - WEIGHT
-     - SH
+     - SF
      - 0x00000101
      - 7:0 singles-list weight, 15:8 snapshot weight
    * - 0x30 + 4c
@@ -1077,8 +1095,9 @@ Reconfiguration
 ---------------
 
 Writing 1 to bit ``b`` of ``COMMIT`` marks block ``b`` pending. The commit
-starts at the next frame boundary, or at the next instant when ``CTRL.RUN`` is
-clear or ``FRAME_PERIOD`` is 0. A busy block first finishes its hit. The block
+starts at the next frame boundary, or at the next time base step when
+``CTRL.RUN`` is clear or ``FRAME_PERIOD`` is 0. Drain is counted in time base
+steps, so it also runs for a block that is disabled or unlocked. A busy block first finishes its hit. The block
 then spends 32 instants in drain, which is longer than the time a hit needs to
 leave the lane and the block builder. At the end of drain the shadow copy
 becomes active, the block's filter state, history, baseline, stuck detection
@@ -1092,6 +1111,11 @@ after a tag error enters settle the same way, without drain. A commit written
 while the block is already in drain or settle is kept pending and starts at
 the next boundary after the block is idle. Dead time counts every busy, drain
 and settle instant while ``CTRL.RUN`` is set.
+
+The reference model follows these rules instant by instant but does not
+predict ``STATUS.IDLE`` to the cycle, nor the counter values in a frame mark,
+nor which singles a block loses to buffer space or a full singles-list queue
+once the merge has stalled. Tests check those outcomes by their sums.
 
 Tables are written directly and are not shadowed. They should be written while
 the block is disabled. A write while the block runs takes effect between two

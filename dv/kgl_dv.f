@@ -6,3 +6,6 @@ dv/checkers/kgl_rr_arb_chk.sv
 dv/checkers/kgl_ram_1r1w_chk.sv
 dv/checkers/kgl_ram_1rw_chk.sv
 dv/checkers/kgl_common_bind.sv
+dv/checkers/kgl_blockbuild_chk.sv
+dv/checkers/kgl_admit_chk.sv
+dv/checkers/kgl_core_bb_bind.sv

@@ -8,3 +8,9 @@ rtl/common/kgl_fifo.sv
 rtl/common/kgl_rr_arb.sv
 rtl/common/kgl_ram_1r1w.sv
 rtl/common/kgl_ram_1rw.sv
+// shared units
+rtl/core/kgl_build_anger.sv
+rtl/core/kgl_build_tables.sv
+rtl/core/kgl_blockbuild.sv
+rtl/core/kgl_admit_buffer.sv
+rtl/core/kgl_admit.sv

@@ -1,0 +1,104 @@
+// Bound checker of kgl_blockbuild
+module kgl_blockbuild_chk
+  import kgl_pkg::*;
+#(
+    parameter int unsigned NUM_BLOCKS = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_BLOCKS-1:0] lane_build_hit_valid,
+    input logic [NUM_BLOCKS-1:0] intake_skid_ready,
+
+    input logic ctrl_build_table_valid,
+    input kgl_table_req_t ctrl_build_table_req,
+    input logic build_ctrl_table_done,
+
+    input logic build_admit_single_valid,
+    input kgl_single_t build_admit_single,
+    input kgl_single_event_t build_ctrl_event,
+    input logic build_ctrl_idle
+);
+
+  localparam int unsigned BLOCK_INDEX_W = $clog2(NUM_BLOCKS);
+
+  logic [NUM_BLOCKS-1:0] last_valid_q;
+  kgl_time_t [NUM_BLOCKS-1:0] last_time_q;
+  logic [BLOCK_INDEX_W-1:0] single_block;
+  logic time_ordered;
+
+  // Last single time per block
+  assign single_block = BLOCK_INDEX_W'(build_admit_single.block);
+  assign time_ordered = !last_valid_q[single_block] || time_before(
+      last_time_q[single_block], build_admit_single.time_stamp
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= '0;
+    end else if (build_admit_single_valid) begin
+      last_valid_q[single_block] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (build_admit_single_valid) begin
+      last_time_q[single_block] <= build_admit_single.time_stamp;
+    end
+  end
+
+  // Intake
+  for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
+    skid_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(lane_build_hit_valid[block] && !intake_skid_ready[block]))
+    else $error("block %0d hit arrived at a full skid buffer", block);
+  end
+
+  // Output
+  single_block_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !build_admit_single_valid || (32'(build_admit_single.block) < NUM_BLOCKS))
+  else $error("single names block %0d", build_admit_single.block);
+
+  one_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(build_admit_single_valid && build_ctrl_event.valid))
+  else $error("single and drop event in one cycle");
+
+  drop_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !build_ctrl_event.valid || build_ctrl_event.kind == SINGLE_INVALID_ENERGY ||
+      build_ctrl_event.kind == SINGLE_DISABLED)
+  else $error("unexpected drop kind %0d", build_ctrl_event.kind);
+
+  block_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !build_admit_single_valid || time_ordered)
+  else
+    $error(
+        "block %0d single time %0h not after %0h",
+        single_block,
+        build_admit_single.time_stamp,
+        last_time_q[single_block]
+    );
+
+  idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !build_ctrl_idle || !(build_admit_single_valid || build_ctrl_event.valid))
+  else $error("idle with a record leaving");
+
+  // Table handshake, the request holds until done
+  table_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_build_table_valid && !build_ctrl_table_done |=> ctrl_build_table_valid &&
+      $stable(
+      ctrl_build_table_req
+  ))
+  else $error("table request dropped or changed before done");
+
+  table_done_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !build_ctrl_table_done || ctrl_build_table_valid)
+  else $error("table done without a request");
+
+endmodule

@@ -1,0 +1,1108 @@
+/* Self-test of the reference model on hand-computed cases */
+#include "kgl_model.h"
+#include "kgl_regs.h"
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+static int failures;
+static int checks;
+
+#define CHECK_EQ(actual, expected)                                                              \
+    check_equal((long long)(actual), (long long)(expected), #actual, __FILE__, __LINE__)
+
+static void check_equal(long long actual, long long expected, const char *text, const char *file,
+                        int line)
+{
+    checks++;
+    if (actual == expected)
+        return;
+    failures++;
+    fprintf(stderr, "%s:%d: %s is %lld, expected %lld\n", file, line, text, actual, expected);
+}
+
+static struct kgl_model *fresh(int num_blocks, int sample_width, int merge_depth)
+{
+    struct kgl_model *model = kgl_model_new(num_blocks, sample_width, merge_depth);
+
+    if (model == NULL) {
+        fprintf(stderr, "no model\n");
+        exit(1);
+    }
+    return model;
+}
+
+static void run_cycles(struct kgl_model *model, long cycles)
+{
+    long cycle;
+
+    for (cycle = 0; cycle < cycles; cycle++)
+        kgl_model_cycle(model, 0);
+}
+
+/* One locked instant of block 0 with the given raw codes */
+static void feed_instant(struct kgl_model *model, const int raw[4])
+{
+    int tag;
+
+    for (tag = 0; tag < 4; tag++) {
+        kgl_model_lane(model, 0, 1, tag, raw[tag]);
+        kgl_model_cycle(model, 0);
+    }
+}
+
+static void enable_now(struct kgl_model *model, int block)
+{
+    kgl_model_shadow(model, block)->enable = 1;
+    kgl_model_apply_now(model, block);
+}
+
+/* Channel chain */
+
+static void test_mwd_single(void)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    static const int32_t y[5] = {0, 100, 113, 25, 25};
+    static const int64_t trapezoid[5] = {0, 100, 213, 138, 50};
+    static const int64_t cft[5] = {0, -12800, 11136, 25728, 3200};
+    int n;
+    int c;
+
+    config->m1 = 2;
+    config->trap_length = 2;
+    config->cft_delay = 1;
+    config->cft_fraction = 128;
+    config->arrival_threshold = 0xFFFFF;
+    for (c = 0; c < 4; c++) {
+        config->channel[c].pedestal = 1000;
+        config->channel[c].inv_tau1 = 8192;
+    }
+    enable_now(model, 0);
+
+    for (n = 0; n < 5; n++) {
+        int raw[4] = {n == 0 ? 1000 : 1100, 1000, 1000, 1000};
+        const struct kgl_channel_state *channel = &model->block[0].channel[0];
+
+        feed_instant(model, raw);
+        CHECK_EQ(channel->y[n], y[n]);
+        CHECK_EQ(channel->trapezoid, trapezoid[n]);
+        CHECK_EQ(channel->cft, cft[n]);
+    }
+    CHECK_EQ(kgl_model_cft_fraction(11136, -12800), 29);
+    kgl_model_free(model);
+}
+
+static void test_mwd_double(void)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    static const int32_t y[5] = {0, 100, 138, -22, -53};
+    int n;
+
+    config->double_mwd = 1;
+    config->m1 = 2;
+    config->m2 = 2;
+    config->arrival_threshold = 0xFFFFF;
+    config->channel[0].pedestal = 1000;
+    config->channel[0].inv_tau1 = 8192;
+    config->channel[0].inv_tau2 = 16384;
+    enable_now(model, 0);
+
+    for (n = 0; n < 5; n++) {
+        int raw[4] = {n == 0 ? 1000 : 1100, 1000, 1000, 1000};
+
+        feed_instant(model, raw);
+        CHECK_EQ(model->block[0].channel[0].y[n], y[n]);
+    }
+    kgl_model_free(model);
+}
+
+static void test_saturation(void)
+{
+    struct kgl_model *model = fresh(1, 12, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    static const int32_t y1[3] = {16000, 32000, 32767};
+    int n;
+
+    config->m1 = 32;
+    config->arrival_threshold = 0xFFFFF;
+    config->channel[0].pedestal = 0;
+    config->channel[0].gain = 65535;
+    config->channel[0].inv_tau1 = 65535;
+    enable_now(model, 0);
+
+    for (n = 0; n < 3; n++) {
+        int raw[4] = {4000, 100, 100, 100};
+
+        feed_instant(model, raw);
+        CHECK_EQ(model->block[0].channel[0].x[n], 16000);
+        CHECK_EQ(model->block[0].channel[0].y1[n], y1[n]);
+    }
+    kgl_model_free(model);
+}
+
+/* Six-step division against the exact floor over many pairs */
+static void test_cft_division(void)
+{
+    uint64_t state = 12345;
+    int index;
+    int wrong = 0;
+
+    for (index = 0; index < 200000; index++) {
+        int64_t current;
+        int64_t previous;
+
+        state = state * 6364136223846793005ull + 1442695040888963407ull;
+        current = (int64_t)((state >> 20) % (1u << 22));
+        previous = -1 - (int64_t)((state >> 44) % (1u << 19));
+        if (kgl_model_cft_fraction(current, previous) != (int)(64 * current / (current - previous)))
+            wrong++;
+    }
+    CHECK_EQ(wrong, 0);
+    CHECK_EQ(kgl_model_cft_fraction(0, -1), 0);
+    CHECK_EQ(kgl_model_cft_fraction(154000, -102000), 38);
+    CHECK_EQ(kgl_model_cft_fraction(999999, -1), 63);
+    CHECK_EQ(kgl_model_cft_fraction(1, -1), 32);
+    CHECK_EQ(kgl_model_cft_fraction(100, -300), 16);
+    CHECK_EQ(kgl_model_cft_fraction(3, -61), 3);
+}
+
+/* Block builder */
+
+static void test_reciprocal(void)
+{
+    int leading;
+    int index;
+    int wrong = 0;
+
+    CHECK_EQ(kgl_model_seed(0), 65281);
+    CHECK_EQ(kgl_model_seed(127), 32832);
+    CHECK_EQ(kgl_model_seed(122), 33487);
+    for (index = 0; index < 128; index++) {
+        double exact = floor(2147483648.0 / (32768.0 + 256.0 * index + 128.0) + 0.5);
+
+        if (kgl_model_seed(index) != (uint32_t)exact)
+            wrong++;
+    }
+    CHECK_EQ(wrong, 0);
+
+    CHECK_EQ(kgl_model_reciprocal(32768, &leading), 65535);
+    CHECK_EQ(leading, 15);
+    CHECK_EQ(kgl_model_reciprocal(1, &leading), 65535);
+    CHECK_EQ(leading, 0);
+    CHECK_EQ(kgl_model_reciprocal(65535, &leading), 32768);
+    CHECK_EQ(kgl_model_reciprocal(1000, &leading), 33553);
+    CHECK_EQ(leading, 9);
+    CHECK_EQ(kgl_model_reciprocal(100000, &leading), 42949);
+    CHECK_EQ(leading, 16);
+    CHECK_EQ(kgl_model_reciprocal(600, NULL), 55923);
+    CHECK_EQ(kgl_model_reciprocal(800, NULL), 41942);
+
+    CHECK_EQ(kgl_model_position(-1000, 1000), 0);
+    CHECK_EQ(kgl_model_position(400, 1000), 44);
+    CHECK_EQ(kgl_model_position(200, 1000), 38);
+    CHECK_EQ(kgl_model_position(600, 600), 63);
+    CHECK_EQ(kgl_model_position(-800, 800), 0);
+    CHECK_EQ(kgl_model_position(0, 1000), 32);
+}
+
+static void test_builder(void)
+{
+    struct kgl_model *model = fresh(2, 14, 128);
+    struct kgl_model_hit hit;
+    struct kgl_model_single single;
+
+    memset(&hit, 0, sizeof hit);
+    hit.time = 1000;
+    hit.energy[0] = 100;
+    hit.energy[1] = 300;
+    hit.energy[2] = 200;
+    hit.energy[3] = 400;
+
+    /* bypass: crystal from the raw position, gain 1.0 */
+    kgl_model_shadow(model, 0)->bypass = 1;
+    kgl_model_apply_now(model, 0);
+    CHECK_EQ(kgl_model_build(model, 0, &hit, &single), 1);
+    CHECK_EQ(single.x, 44);
+    CHECK_EQ(single.y, 38);
+    CHECK_EQ(single.crystal, 16 * 9 + 11);
+    CHECK_EQ(single.energy, 1000);
+    CHECK_EQ(single.time, 1000);
+
+    model->global.energy_shift = 2;
+    CHECK_EQ(kgl_model_build(model, 0, &hit, &single), 1);
+    CHECK_EQ(single.energy, 250);
+    model->global.energy_shift = 0;
+
+    /* tables, fine and coarse offsets */
+    kgl_model_table_write(model, KGL_TABLE_POSITION_ID, 1, 64 * 38 + 44, 77);
+    kgl_model_table_write(model, KGL_TABLE_CALIBRATION_ID, 1, 77, (1u << 24) | (0xFDu << 16) | 20000u);
+    model->global.coarse_offset[1] = 0x3C0;
+    CHECK_EQ(kgl_model_build(model, 1, &hit, &single), 1);
+    CHECK_EQ(single.crystal, 77);
+    CHECK_EQ(single.energy, 1221);
+    CHECK_EQ(single.time, 1000 - 64 - 3);
+
+    /* disabled crystal and invalid energy */
+    kgl_model_table_write(model, KGL_TABLE_CALIBRATION_ID, 1, 77, 20000u);
+    CHECK_EQ(kgl_model_build(model, 1, &hit, &single), 0);
+    CHECK_EQ(kgl_model_counter(model, 1, KGL_COUNT_DISABLED_CRYSTAL), 1);
+    hit.energy[3] = -600;
+    CHECK_EQ(kgl_model_build(model, 1, &hit, &single), 0);
+    CHECK_EQ(kgl_model_counter(model, 1, KGL_COUNT_INVALID_ENERGY), 1);
+
+    /* the energy saturates at 16 bits */
+    hit.energy[0] = 70000;
+    hit.energy[3] = 0;
+    CHECK_EQ(kgl_model_build(model, 0, &hit, &single), 1);
+    CHECK_EQ(single.energy, 65535);
+    kgl_model_free(model);
+}
+
+/* Back end with injected singles */
+
+static struct kgl_model_single make_single(int block, uint64_t time, unsigned energy)
+{
+    struct kgl_model_single single;
+
+    memset(&single, 0, sizeof single);
+    single.block = block;
+    single.time = time & KGL_MODEL_TIME_MASK;
+    single.crystal = 10 + block;
+    single.energy = energy;
+    return single;
+}
+
+static void inject(struct kgl_model *model, int block, uint64_t time, unsigned energy)
+{
+    struct kgl_model_single single = make_single(block, time, energy);
+
+    kgl_model_inject_single(model, &single);
+}
+
+static void expect_coinc(struct kgl_model *model, int delayed, int block_a, int block_b,
+                         uint64_t time_a, int difference)
+{
+    const struct kgl_model_coinc *coinc = kgl_model_coinc_peek(model, delayed);
+
+    checks++;
+    if (coinc == NULL) {
+        failures++;
+        fprintf(stderr, "missing %s record %d-%d\n", delayed ? "delayed" : "prompt", block_a,
+                block_b);
+        return;
+    }
+    CHECK_EQ(coinc->a.block, block_a);
+    CHECK_EQ(coinc->b.block, block_b);
+    CHECK_EQ(coinc->a.time, time_a);
+    CHECK_EQ(coinc->time_difference, difference);
+    kgl_model_expect_pop(model, delayed ? KGL_CLASS_DELAYED : KGL_CLASS_PROMPT, 0);
+}
+
+static void test_prompt_pair(void)
+{
+    struct kgl_model *model = fresh(4, 14, 128);
+    uint64_t base = 64 * 1000;
+
+    inject(model, 2, base + 5, 400);
+    inject(model, 0, base + 20, 400);
+    inject(model, 1, base + 3000, 400);
+    inject(model, 3, base + 3000, 400);
+    run_cycles(model, 4 * 1400);
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_PROMPT, 0), 2);
+    expect_coinc(model, 0, 2, 0, base + 5, 15);
+    expect_coinc(model, 0, 1, 3, base + 3000, 0);
+    kgl_model_finish(model);
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_DELAYED, 0), 0);
+    CHECK_EQ(kgl_model_global_counter(model, KGL_GLOBAL_PROMPTS), 2);
+    CHECK_EQ(kgl_model_global_counter(model, KGL_GLOBAL_KILLED_MULTIPLES), 0);
+    CHECK_EQ(kgl_model_idle(model), 1);
+    kgl_model_free(model);
+}
+
+static void test_delayed_pair(void)
+{
+    struct kgl_model *model = fresh(4, 14, 128);
+    uint64_t a = 64 * 2000;
+    uint64_t c = 64 * 3000;
+    uint64_t e = 64 * 4000;
+    uint64_t g = 64 * 5000;
+
+    model->global.delay = 10;
+
+    /* copy before the original, original before the copy, wrong block order, equal times */
+    inject(model, 0, a, 300);
+    inject(model, 1, a + 640 + 5, 300);
+    inject(model, 1, c + 640 - 7, 300);
+    inject(model, 0, c, 300);
+    inject(model, 1, e, 300);
+    inject(model, 0, e + 640 + 3, 300);
+    inject(model, 0, g, 300);
+    inject(model, 2, g + 640, 300);
+    run_cycles(model, 4 * 5600);
+    kgl_model_finish(model);
+
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_DELAYED, 0), 3);
+    expect_coinc(model, 1, 0, 1, a, 5);
+    expect_coinc(model, 1, 0, 1, c, -7);
+    expect_coinc(model, 1, 0, 2, g, 0);
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_PROMPT, 0), 0);
+    CHECK_EQ(kgl_model_global_counter(model, KGL_GLOBAL_DELAYED), 3);
+    CHECK_EQ(kgl_model_global_counter(model, KGL_GLOBAL_KILLED_MULTIPLES), 0);
+    kgl_model_free(model);
+}
+
+/* Under kill all a pair is decided only once the later single's window closed,
+ * here across two sample counts */
+static void test_decision_time(void)
+{
+    struct kgl_model *model = fresh(3, 14, 128);
+    uint64_t base = 64 * 500 + 10;
+
+    model->global.window = 64;
+    model->global.policy = KGL_MODEL_KILL_ALL;
+    inject(model, 0, base, 300);
+    inject(model, 1, base + 40, 300);
+    inject(model, 2, base + 80, 300);
+    run_cycles(model, 4 * 1200);
+    kgl_model_finish(model);
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_PROMPT, 0), 0);
+    CHECK_EQ(kgl_model_global_counter(model, KGL_GLOBAL_KILLED_MULTIPLES), 2);
+    kgl_model_free(model);
+}
+
+/* Delayed records follow the later of the two in the delayed stream, where an
+ * original goes before a copy of equal time. Originals P and H, copies of Q and G. */
+static void test_delayed_order(void)
+{
+    struct kgl_model *model = fresh(4, 14, 128);
+    uint64_t x = 64 * 6000;
+
+    model->global.delay = 10;
+    inject(model, 1, x - 642, 300);
+    inject(model, 0, x - 640, 300);
+    inject(model, 3, x - 3, 300);
+    inject(model, 2, x, 300);
+    run_cycles(model, 4 * 7000);
+    kgl_model_finish(model);
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_DELAYED, 0), 4);
+    expect_coinc(model, 1, 1, 3, x - 642, -1);
+    expect_coinc(model, 1, 1, 2, x - 642, 2);
+    expect_coinc(model, 1, 0, 3, x - 640, -3);
+    expect_coinc(model, 1, 0, 2, x - 640, 0);
+    kgl_model_free(model);
+}
+
+static void run_triple(int policy, unsigned energy_first, unsigned energy_last, int *reported,
+                       int *first_pair, int *killed)
+{
+    struct kgl_model *model = fresh(3, 14, 128);
+    uint64_t base = 64 * 500;
+    const struct kgl_model_coinc *coinc;
+
+    model->global.window = 16;
+    model->global.policy = policy;
+    inject(model, 0, base, energy_first);
+    inject(model, 1, base + 10, 300);
+    inject(model, 2, base + 20, energy_last);
+    run_cycles(model, 4 * 2000);
+    kgl_model_finish(model);
+
+    *reported = (int)kgl_model_expect_count(model, KGL_CLASS_PROMPT, 0);
+    coinc = kgl_model_coinc_peek(model, 0);
+    *first_pair = coinc == NULL ? -1 : 10 * coinc->a.block + coinc->b.block;
+    *killed = (int)kgl_model_global_counter(model, KGL_GLOBAL_KILLED_MULTIPLES);
+    kgl_model_free(model);
+}
+
+static void test_policies(void)
+{
+    int reported;
+    int pair;
+    int killed;
+
+    run_triple(KGL_MODEL_ALL_PAIRS, 400, 500, &reported, &pair, &killed);
+    CHECK_EQ(reported, 2);
+    CHECK_EQ(pair, 1);
+    CHECK_EQ(killed, 0);
+
+    run_triple(KGL_MODEL_KILL_ALL, 400, 500, &reported, &pair, &killed);
+    CHECK_EQ(reported, 0);
+    CHECK_EQ(killed, 2);
+
+    run_triple(KGL_MODEL_HIGHEST, 400, 500, &reported, &pair, &killed);
+    CHECK_EQ(reported, 1);
+    CHECK_EQ(pair, 12);
+    CHECK_EQ(killed, 1);
+
+    /* equal energies: the earlier single wins */
+    run_triple(KGL_MODEL_HIGHEST, 500, 500, &reported, &pair, &killed);
+    CHECK_EQ(reported, 1);
+    CHECK_EQ(pair, 1);
+    CHECK_EQ(killed, 1);
+}
+
+static void test_pair_rules(void)
+{
+    struct kgl_model *model = fresh(4, 14, 128);
+    uint64_t base = 64 * 700;
+
+    /* block 3 is not allowed with block 0 on one side of the map only */
+    model->global.pair_map[3] &= ~1u;
+    model->global.energy_low = 200;
+    model->global.energy_high = 600;
+    inject(model, 0, base, 400);
+    inject(model, 3, base + 4, 400);
+    inject(model, 1, base + 3000, 400);
+    inject(model, 2, base + 3001, 601);
+    inject(model, 1, base + 6000, 200);
+    inject(model, 2, base + 6032, 600);
+    inject(model, 0, base + 9000, 400);
+    inject(model, 1, base + 9033, 400);
+    run_cycles(model, 4 * 1400);
+    kgl_model_finish(model);
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_PROMPT, 0), 1);
+    expect_coinc(model, 0, 1, 2, base + 6000, 32);
+    kgl_model_free(model);
+}
+
+static void test_wrap(void)
+{
+    struct kgl_model *model = fresh(2, 14, 128);
+    uint64_t before = KGL_MODEL_TIME_MASK - 9;
+
+    model->global.sync_value = KGL_MODEL_COUNT_MASK - 599;
+    kgl_model_cycle(model, 1);
+    CHECK_EQ(kgl_model_count(model), KGL_MODEL_COUNT_MASK - 599);
+    CHECK_EQ(kgl_model_phase(model), 0);
+
+    inject(model, 0, before, 400);
+    inject(model, 1, 5, 400);
+    run_cycles(model, 4 * 1500);
+    kgl_model_finish(model);
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_PROMPT, 0), 1);
+    expect_coinc(model, 0, 0, 1, before, 15);
+    CHECK_EQ(kgl_model_warnings(model, KGL_WARN_LATE), 0);
+
+    /* a sync while running is ignored */
+    model->global.run = 1;
+    kgl_model_cycle(model, 1);
+    CHECK_EQ(kgl_model_global_counter(model, KGL_GLOBAL_SYNCS_IGNORED), 1);
+    kgl_model_free(model);
+}
+
+static void test_admission(void)
+{
+    struct kgl_model *model = fresh(2, 14, 8);
+    static const uint64_t counts[5] = {100, 101, 102, 103, 110};
+    int index;
+
+    kgl_model_shadow(model, 0)->token_rate = 0x8000;
+    kgl_model_shadow(model, 0)->token_depth = 2;
+    kgl_model_shadow(model, 0)->reserved = 8;
+    kgl_model_shadow(model, 0)->cap = 8;
+    kgl_model_shadow(model, 1)->reserved = 0;
+    kgl_model_apply_now(model, 0);
+    kgl_model_apply_now(model, 1);
+    for (index = 0; index < 5; index++)
+        inject(model, 0, 64 * counts[index], 100);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_ACCEPTED), 4);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_ADMISSION_DROP), 1);
+    kgl_model_free(model);
+
+    /* reservations and the shared pool, with nothing released */
+    model = fresh(2, 14, 8);
+    kgl_model_shadow(model, 0)->reserved = 2;
+    kgl_model_shadow(model, 0)->cap = 8;
+    kgl_model_shadow(model, 1)->reserved = 2;
+    kgl_model_shadow(model, 1)->cap = 3;
+    kgl_model_apply_now(model, 0);
+    kgl_model_apply_now(model, 1);
+    for (index = 0; index < 6; index++)
+        inject(model, 1, 64 * (uint64_t)(1000 + 30 * index), 100);
+    for (index = 0; index < 6; index++)
+        inject(model, 0, 64 * (uint64_t)(1000 + 30 * index), 100);
+    CHECK_EQ(kgl_model_counter(model, 1, KGL_COUNT_ACCEPTED), 3);
+    CHECK_EQ(kgl_model_counter(model, 1, KGL_COUNT_BUFFER_FULL_DROP), 3);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_ACCEPTED), 5);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_BUFFER_FULL_DROP), 1);
+    CHECK_EQ(kgl_model_block_exact(model, 0), 0);
+    kgl_model_free(model);
+}
+
+/* Lanes to singles and a prompt pair. Stimulus is placed by time base count, and
+ * every lane sends tag 0 in phase 0, so TS of an instant is its count. */
+
+static int stimulus(int block, int channel, uint64_t count)
+{
+    int raw = 1000;
+
+    if (channel == 0 && count >= 52)
+        raw += 1000;
+    if (block == 2)
+        return raw;
+    if (channel == 3 && count >= 92)
+        raw += 600;
+    if (channel == 1 && count >= 132)
+        raw += 800;
+    if (channel == 2 && count >= 142)
+        raw += 800;
+    return raw;
+}
+
+static void expect_single(struct kgl_model *model, int block, uint64_t time, int crystal, int x,
+                          int y, unsigned energy, unsigned flags)
+{
+    struct kgl_model_single single = make_single(block, time, energy);
+    struct kgl_model_packet expected;
+    struct kgl_model_packet packet;
+
+    single.crystal = crystal;
+    single.x = x;
+    single.y = y;
+    single.flags = flags;
+    kgl_model_encode_single(&single, &expected);
+    checks++;
+    if (!kgl_model_expect_peek(model, KGL_CLASS_SINGLES, block, &packet)) {
+        failures++;
+        fprintf(stderr, "missing single of block %d at %llu\n", block, (unsigned long long)time);
+        return;
+    }
+    CHECK_EQ(packet.beat[0], expected.beat[0]);
+    CHECK_EQ(packet.beat[1], expected.beat[1]);
+    kgl_model_expect_pop(model, KGL_CLASS_SINGLES, block);
+}
+
+static void test_lanes(void)
+{
+    struct kgl_model *model = fresh(3, 14, 128);
+    struct kgl_model_packet snapshot;
+    const struct kgl_model_hit *hit;
+    int block;
+    int c;
+    long cycle;
+
+    for (block = 0; block < 3; block++) {
+        struct kgl_model_block_config *config = kgl_model_shadow(model, block);
+
+        config->enable = 1;
+        config->singles = 1;
+        config->bypass = block == 0;
+        config->m1 = 2;
+        config->trap_length = 2;
+        config->gap = 0;
+        config->cft_delay = 1;
+        config->cft_fraction = 102;
+        config->walk_shift = 5;
+        config->baseline_log = 0;
+        config->arrival_threshold = 500;
+        for (c = 0; c < 4; c++) {
+            config->channel[c].pedestal = 1000;
+            if (block != 1)
+                config->channel[c].threshold = 500;
+        }
+    }
+    kgl_model_shadow(model, 0)->snapshot = 1;
+    kgl_model_shadow(model, 0)->snap_pre = 2;
+    kgl_model_shadow(model, 0)->snap_post = 3;
+    kgl_model_shadow(model, 0)->snap_prescale = 2;
+    model->global.snapshot = 1;
+    kgl_model_table_write(model, KGL_TABLE_WALK_ID, 2, 31, (uint32_t)(uint8_t)-5);
+    kgl_model_table_write(model, KGL_TABLE_POSITION_ID, 2, 0, 77);
+    kgl_model_table_write(model, KGL_TABLE_CALIBRATION_ID, 2, 77, (1u << 24) | (0xFDu << 16) | 20000u);
+    model->global.coarse_offset[2] = 0x3C0;
+    model->global.window = 80;
+    model->global.singles = 1;
+    kgl_model_commit(model, 7);
+
+    for (cycle = 0; cycle < 4 * 2000; cycle++) {
+        uint64_t count = kgl_model_count(model);
+        int tag = kgl_model_phase(model);
+
+        if (count == 45 && tag == 0)
+            kgl_model_set_run(model, 1);
+        if (count == 31 && tag == 0)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_DRAIN);
+        if (count == 32 && tag == 0)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_UNLOCKED);
+        for (block = 0; block < 3; block++)
+            kgl_model_lane(model, block, 1, tag, stimulus(block, tag, count));
+        kgl_model_cycle(model, 0);
+    }
+    kgl_model_finish(model);
+
+    /* the commit drains for 32 instants, then the lane settles */
+    CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_IDLE);
+    CHECK_EQ(kgl_model_heff(model, 0), 24);
+
+    CHECK_EQ(kgl_model_hit_count(model, 0), 3);
+    hit = kgl_model_hit_peek(model, 0);
+    if (hit != NULL) {
+        CHECK_EQ(hit->time, 3354);
+        CHECK_EQ(hit->arrival_count, 52);
+        CHECK_EQ(hit->energy[0], 1000);
+        CHECK_EQ(hit->energy[1], 0);
+        CHECK_EQ(hit->timing_channel, 0);
+        CHECK_EQ(hit->qualified, 1);
+        CHECK_EQ(hit->flags, 0);
+    }
+    kgl_model_hit_pop(model, 0);
+    hit = kgl_model_hit_peek(model, 0);
+    if (hit != NULL) {
+        CHECK_EQ(hit->time, 5914);
+        CHECK_EQ(hit->energy[3], 600);
+        CHECK_EQ(hit->timing_channel, 3);
+    }
+    kgl_model_hit_pop(model, 0);
+    hit = kgl_model_hit_peek(model, 0);
+    if (hit != NULL) {
+        CHECK_EQ(hit->time, 8474);
+        CHECK_EQ(hit->energy[1], 800);
+        CHECK_EQ(hit->energy[2], 0);
+        CHECK_EQ(hit->flags, KGL_MODEL_FLAG_PILEUP);
+    }
+    hit = kgl_model_hit_peek(model, 2);
+    if (hit != NULL)
+        CHECK_EQ(hit->time, 3354 - 5);
+
+    expect_single(model, 0, 3354, 0, 0, 0, 1000, 0);
+    expect_single(model, 0, 5914, 255, 63, 63, 600, 0);
+    expect_single(model, 0, 8474, 15, 63, 0, 800, KGL_MODEL_FLAG_PILEUP);
+    expect_single(model, 2, 3354 - 5 - 64 - 3, 77, 0, 0, 1221, 0);
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_SINGLES, 1), 0);
+
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_PROMPT, 0), 1);
+    expect_coinc(model, 0, 2, 0, 3354 - 5 - 64 - 3, 72);
+
+    /* every second hit of block 0 takes instants a - 2 to a + 2, here the one at 92 */
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_SNAPSHOT, 0), 1);
+    if (kgl_model_expect_peek(model, KGL_CLASS_SNAPSHOT, 0, &snapshot)) {
+        uint64_t quiet = 2000 | (UINT64_C(1000) << 16) | (UINT64_C(1000) << 32) | (UINT64_C(1000) << 48);
+        uint64_t pulse = 2000 | (UINT64_C(1000) << 16) | (UINT64_C(1000) << 32) | (UINT64_C(1600) << 48);
+
+        CHECK_EQ(snapshot.length, 6);
+        CHECK_EQ(snapshot.beat[0], (UINT64_C(3) << 60) | (UINT64_C(6) << 52) | (UINT64_C(2) << 41) | 92);
+        CHECK_EQ(snapshot.beat[1], quiet);
+        CHECK_EQ(snapshot.beat[2], quiet);
+        CHECK_EQ(snapshot.beat[3], pulse);
+        CHECK_EQ(snapshot.beat[5], pulse);
+        CHECK_EQ(kgl_model_check_snapshot(&snapshot, 3, 14), 0);
+    }
+
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_ACCEPTED), 3);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_PILEUP), 1);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_DEAD_TIME), 3 * 23);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_LOSS), 0);
+    CHECK_EQ(kgl_model_counter(model, 1, KGL_COUNT_NO_TIME), 3);
+    CHECK_EQ(kgl_model_counter(model, 1, KGL_COUNT_PILEUP), 1);
+    CHECK_EQ(kgl_model_counter(model, 1, KGL_COUNT_LOSS), 3);
+    CHECK_EQ(kgl_model_counter(model, 2, KGL_COUNT_ACCEPTED), 1);
+    kgl_model_free(model);
+}
+
+/* An arrival in settle, a protected arrival right after busy, and a tag error
+ * inside a hit. Settle is 5 fill instants and then windows [5,6], [7,8], [9,10]. */
+static void test_lane_rules(int reject)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    int raw[4];
+    int n;
+    int c;
+
+    config->reject = reject;
+    config->m1 = 2;
+    config->trap_length = 2;
+    config->cft_delay = 1;
+    config->baseline_log = 0;
+    config->arrival_threshold = 500;
+    for (c = 0; c < 4; c++) {
+        config->channel[c].pedestal = 1000;
+        config->channel[c].threshold = 500;
+    }
+    enable_now(model, 0);
+    kgl_model_set_run(model, 1);
+
+    for (n = 0; n < 55; n++) {
+        raw[0] = 1000 + (n >= 3 ? 600 : 0);
+        raw[1] = 1000 + (n >= 15 ? 600 : 0) + (n >= 50 ? 600 : 0);
+        raw[2] = 1000 + (n >= 36 ? 600 : 0);
+        raw[3] = 1000 + (n >= 39 ? 1200 : 0);
+        feed_instant(model, raw);
+        if (n == 10 || n == 39)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_IDLE);
+        if (n == 39)
+            CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_PILEUP), reject ? 3 : 2);
+    }
+
+    /* arrival 3 in fill, 15 opens a hit, 36 piles up, 39 is protected, 50 opens a hit.
+     * A rejected hit counts its own arrival once more. */
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_DRAIN_LOSS), 1);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_PILEUP), reject ? 3 : 2);
+    CHECK_EQ(kgl_model_hit_count(model, 0), reject ? 0 : 1);
+    if (kgl_model_hit_peek(model, 0) != NULL) {
+        CHECK_EQ(kgl_model_hit_peek(model, 0)->flags, KGL_MODEL_FLAG_PILEUP);
+        CHECK_EQ(kgl_model_hit_peek(model, 0)->timing_channel, 1);
+    }
+    CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_BUSY);
+
+    /* a tag error abandons the open hit as a drain loss, the relock settles again */
+    kgl_model_lane(model, 0, 1, 2, 1000);
+    kgl_model_cycle(model, 0);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_TAG_ERRORS), 1);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_DRAIN_LOSS), 2);
+    CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_UNLOCKED);
+    feed_instant(model, raw);
+    CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_SETTLE);
+    kgl_model_free(model);
+}
+
+/* The crossing search ends at a + d + 3, and the overrange flag covers a to p.
+ * Channel 1 stays below the arrival threshold but above its own. */
+static void test_hit_ranges(void)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_packet snapshot;
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    const struct kgl_model_hit *hit;
+    int raw[4];
+    int n;
+    int c;
+
+    config->m1 = 2;
+    config->trap_length = 2;
+    config->gap = 3;
+    config->cft_delay = 1;
+    config->baseline_log = 0;
+    config->arrival_threshold = 500;
+    for (c = 0; c < 4; c++)
+        config->channel[c].threshold = 500;
+    config->channel[1].threshold = 400;
+    config->channel[0].pedestal = 1000;
+    config->channel[1].pedestal = 1000;
+    config->snapshot = 1;
+    config->snap_pre = 20;
+    config->snap_post = 1;
+    model->global.snapshot = 1;
+    enable_now(model, 0);
+    kgl_model_set_run(model, 1);
+
+    /* arrival at 20 on channel 0, channel 1 crosses at 24, p = 25 */
+    for (n = 0; n < 50; n++) {
+        raw[0] = 1000 + (n >= 20 ? 600 : 0);
+        raw[1] = 1000 + (n >= 23 ? 450 : 0);
+        raw[2] = n == 25 ? 0 : 1;
+        raw[3] = n == 26 ? 16383 : 16382;
+        feed_instant(model, raw);
+    }
+    CHECK_EQ(kgl_model_hit_count(model, 0), 1);
+    hit = kgl_model_hit_peek(model, 0);
+    if (hit != NULL) {
+        CHECK_EQ(hit->timing_channel, 1);
+        CHECK_EQ(hit->time, 64 * 24 - 38);
+        CHECK_EQ(hit->energy[0], 0);
+        CHECK_EQ(hit->energy[1], 450);
+        CHECK_EQ(hit->energy[2], -1);
+        CHECK_EQ(hit->energy[3], 0);
+        CHECK_EQ(hit->qualified, 3);
+        CHECK_EQ(hit->flags, KGL_MODEL_FLAG_OVERRANGE);
+    }
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_OVERRANGE), 2);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_PILEUP), 0);
+
+    /* a snapshot reaching back to the first instant after the clear is kept */
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_SNAPSHOT_DROP), 0);
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_SNAPSHOT, 0), 1);
+    if (kgl_model_expect_peek(model, KGL_CLASS_SNAPSHOT, 0, &snapshot)) {
+        CHECK_EQ(snapshot.length, 22);
+        CHECK_EQ(snapshot.beat[0], (UINT64_C(3) << 60) | (UINT64_C(22) << 52) | (UINT64_C(20) << 41) | 20);
+        CHECK_EQ(snapshot.beat[1], 1000 | (UINT64_C(1000) << 16) | (UINT64_C(1) << 32) | (UINT64_C(16382) << 48));
+    }
+    kgl_model_free(model);
+}
+
+/* A window counts only when its guard window is quiet too, and the baseline
+ * is taken off the energy. Windows start at 5 and are 2 long. */
+static void test_baseline(void)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    int raw[4] = {1000, 1000, 1000, 1000};
+    int n;
+    int c;
+
+    config->m1 = 2;
+    config->trap_length = 2;
+    config->gap = 0;
+    config->cft_delay = 1;
+    config->baseline_log = 0;
+    config->arrival_threshold = 500;
+    for (c = 0; c < 4; c++)
+        config->channel[c].pedestal = 1000;
+    config->channel[0].threshold = 10;
+    enable_now(model, 0);
+
+    /* channel 0 is above its threshold at 7 and 8, so [5,6] and [7,8] are not good */
+    for (n = 0; n <= 12; n++) {
+        raw[0] = n >= 7 ? 1020 : 1000;
+        feed_instant(model, raw);
+        if (n == 10)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_SETTLE);
+    }
+    CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_IDLE);
+    CHECK_EQ(model->block[0].channel[0].base, 0);
+    kgl_model_free(model);
+
+    /* a decay constant leaves y at 25, so every window holds 50 */
+    model = fresh(1, 14, 128);
+    config = kgl_model_shadow(model, 0);
+    config->m1 = 2;
+    config->trap_length = 2;
+    config->gap = 0;
+    config->cft_delay = 1;
+    config->baseline_log = 0;
+    config->arrival_threshold = 500;
+    for (c = 0; c < 4; c++) {
+        config->channel[c].pedestal = 1000;
+        config->channel[c].threshold = 500;
+    }
+    config->channel[0].inv_tau1 = 8192;
+    enable_now(model, 0);
+    kgl_model_set_run(model, 1);
+    for (n = 0; n < 50; n++) {
+        raw[0] = n >= 20 ? 2100 : 1100;
+        feed_instant(model, raw);
+        if (n == 19)
+            CHECK_EQ(model->block[0].channel[0].base, 50);
+    }
+    CHECK_EQ(kgl_model_hit_count(model, 0), 1);
+    if (kgl_model_hit_peek(model, 0) != NULL)
+        CHECK_EQ(kgl_model_hit_peek(model, 0)->energy[0], 1425 - 50);
+    kgl_model_free(model);
+}
+
+/* Channel 2 holds one code, so it is stuck at the arrival and may not time the
+ * hit although its energy is the largest. The other channels toggle by one code,
+ * which a 2-instant window cancels. */
+static void test_stuck(void)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    const struct kgl_model_hit *hit;
+    int raw[4];
+    int n;
+    int c;
+
+    config->m1 = 2;
+    config->trap_length = 2;
+    config->gap = 0;
+    config->cft_delay = 1;
+    config->baseline_log = 0;
+    config->arrival_threshold = 500;
+    config->stuck_limit = 3;
+    for (c = 0; c < 4; c++) {
+        config->channel[c].pedestal = 1000;
+        config->channel[c].threshold = 500;
+    }
+    enable_now(model, 0);
+    kgl_model_set_run(model, 1);
+
+    for (n = 0; n < 50; n++) {
+        raw[0] = 1000 + (n & 1) + (n >= 20 ? 600 : 0);
+        raw[1] = 1000 + (n & 1);
+        raw[2] = 1000 + (n >= 21 ? 900 : 0);
+        raw[3] = 1000 + (n & 1);
+        feed_instant(model, raw);
+        if (n == 3)
+            CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_STUCK_EVENTS), 1);
+    }
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_STUCK_EVENTS), 2);
+    CHECK_EQ(kgl_model_hit_count(model, 0), 1);
+    hit = kgl_model_hit_peek(model, 0);
+    if (hit != NULL) {
+        CHECK_EQ(hit->energy[0], 600);
+        CHECK_EQ(hit->energy[2], 1800);
+        CHECK_EQ(hit->timing_channel, 0);
+        CHECK_EQ(hit->qualified, 1);
+        CHECK_EQ(hit->flags, KGL_MODEL_FLAG_STUCK);
+    }
+    kgl_model_free(model);
+}
+
+/* Packets, the register header and the checker */
+
+static void test_packets(void)
+{
+    struct kgl_model_single single = make_single(0, 0, 0);
+    struct kgl_model_coinc coinc;
+    struct kgl_model_packet packet;
+    struct kgl_model_coinc decoded;
+
+    single.crystal = 0xFF;
+    kgl_model_encode_single(&single, &packet);
+    CHECK_EQ(packet.beat[0] & ~UINT64_C(0xFFF0000000000000), KGL_SINGLE_CRYSTAL_MASK);
+    single.crystal = 0;
+    single.x = 63;
+    kgl_model_encode_single(&single, &packet);
+    CHECK_EQ(packet.beat[0] & ~UINT64_C(0xFFF0000000000000), KGL_SINGLE_X_MASK);
+    single.x = 0;
+    single.y = 63;
+    kgl_model_encode_single(&single, &packet);
+    CHECK_EQ(packet.beat[0] & ~UINT64_C(0xFFF0000000000000), KGL_SINGLE_Y_MASK);
+    single.y = 0;
+    single.flags = 7;
+    single.energy = 0xFFFF;
+    single.block = 31;
+    single.time = KGL_MODEL_TIME_MASK;
+    kgl_model_encode_single(&single, &packet);
+    CHECK_EQ(packet.beat[0], (UINT64_C(2) << KGL_PKT_LENGTH_SHIFT) | KGL_PKT_BLOCK_MASK |
+                                 (KGL_SINGLE_FLAGS_MASK & ~(UINT64_C(1) << 26)) | KGL_SINGLE_ENERGY_MASK);
+    CHECK_EQ(packet.beat[1], KGL_SINGLE_TIME_MASK);
+
+    memset(&coinc, 0, sizeof coinc);
+    coinc.delayed = 1;
+    coinc.b.block = 31;
+    coinc.time_difference = -1;
+    coinc.a.crystal = 0xFF;
+    coinc.a.time = KGL_MODEL_TIME_MASK;
+    coinc.a.energy = 0xFFFF;
+    coinc.b.energy = 0xFFFF;
+    coinc.b.crystal = 0xFF;
+    coinc.a.flags = 7;
+    coinc.b.flags = 7;
+    kgl_model_encode_coinc(&coinc, &packet);
+    CHECK_EQ(packet.beat[0], (UINT64_C(2) << KGL_PKT_TYPE_SHIFT) | (UINT64_C(3) << KGL_PKT_LENGTH_SHIFT) |
+                                 KGL_COINC_BLOCK_B_MASK | KGL_COINC_DT_MASK);
+    CHECK_EQ(packet.beat[1], KGL_COINC_CRYSTAL_A_MASK | KGL_COINC_TIME_A_MASK);
+    CHECK_EQ(packet.beat[2], KGL_COINC_ENERGY_A_MASK | KGL_COINC_ENERGY_B_MASK | KGL_COINC_CRYSTAL_B_MASK |
+                                 (KGL_COINC_FLAGS_A_MASK & ~(UINT64_C(1) << 23)) |
+                                 (KGL_COINC_FLAGS_B_MASK & ~(UINT64_C(1) << 19)));
+    CHECK_EQ(kgl_coinc_time_difference(packet.beat[0]), -1);
+    CHECK_EQ(kgl_model_decode_coinc(&packet, &decoded), 0);
+    CHECK_EQ(decoded.time_difference, -1);
+    CHECK_EQ(decoded.b.block, 31);
+
+    /* register offsets from the specification's tables */
+    CHECK_EQ(KGL_REG_PAIR_MAP(1), 0x084);
+    CHECK_EQ(KGL_REG_SYNCS_IGNORED, 0x114);
+    CHECK_EQ(kgl_block_reg(2, KGL_BLK_THRESH(3)), 0x126C);
+    CHECK_EQ(KGL_BLK_LOSS, 0xBC);
+    CHECK_EQ(KGL_SNAP_PRE_MASK, UINT64_C(0x3F) << 41);
+    CHECK_EQ(KGL_PKT_FRAME_MARK_BEATS(16), 34);
+}
+
+static void test_checker(void)
+{
+    struct kgl_model *model = fresh(2, 14, 128);
+    struct kgl_model_packet packet;
+    int index;
+
+    model->global.singles = 1;
+    kgl_model_shadow(model, 1)->singles = 1;
+    kgl_model_apply_now(model, 1);
+    for (index = 0; index < 3; index++)
+        inject(model, 1, 64 * (uint64_t)(100 + 40 * index), 100);
+    run_cycles(model, 4 * 500);
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_SINGLES, 1), 3);
+
+    /* the second single is dropped at the egress, the third arrives intact */
+    kgl_model_encode_single(kgl_fifo_at(&model->block[1].singles_list, 2), &packet);
+    kgl_model_observe_beat(model, packet.beat[0], 0);
+    CHECK_EQ(kgl_model_observe_beat(model, packet.beat[1], 1), 0);
+    CHECK_EQ(kgl_model_check_skipped(model, KGL_CLASS_SINGLES, 1), 2);
+    CHECK_EQ(kgl_model_check_matched(model, KGL_CLASS_SINGLES, 1), 1);
+
+    /* a corrupted prompt record is reported */
+    inject(model, 0, 64 * 600, 100);
+    inject(model, 1, 64 * 600 + 3, 100);
+    run_cycles(model, 4 * 600);
+    CHECK_EQ(kgl_model_expect_peek(model, KGL_CLASS_PROMPT, 0, &packet), 1);
+    kgl_model_observe_beat(model, packet.beat[0], 0);
+    kgl_model_observe_beat(model, packet.beat[1] ^ 1, 0);
+    CHECK_EQ(kgl_model_observe_beat(model, packet.beat[2], 1), 1);
+    CHECK_EQ(kgl_model_check_finish(model), 1);
+    kgl_model_free(model);
+}
+
+static void test_registers(void)
+{
+    int id = kgl_dpi_new(16, 14, 128);
+    int data = 0;
+
+    CHECK_EQ(id >= 0, 1);
+    CHECK_EQ(kgl_dpi_apb_read(id, KGL_REG_BUILD, &data), 0);
+    CHECK_EQ(data, 16 | (14 << 8) | (128 << 16));
+    CHECK_EQ(kgl_dpi_apb_read(id, kgl_block_reg(3, KGL_BLK_BUFFER), &data), 0);
+    CHECK_EQ(data, (128 << 16) | 4);
+    CHECK_EQ(kgl_dpi_apb_read(id, kgl_block_reg(16, KGL_BLK_CTRL), &data), 1);
+    CHECK_EQ(kgl_dpi_apb_read(id, 0x02C, &data), 1);
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_ID, 0, 0xF), 1);
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_CTRL, 1, 0x7), 1);
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_CTRL + 2, 1, 0xF), 1);
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_PAIR_MAP(16), 0, 0xF), 1);
+
+    /* the delay must stay above 2*WINDOW/64 samples */
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_COINC_DELAY, 1, 0xF), 1);
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_COINC_DELAY, 1025, 0xF), 1);
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_COINC_DELAY, 2, 0xF), 0);
+    kgl_dpi_cycle(id, 0);
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_COINC_WINDOW, 64, 0xF), 1);
+
+    /* tables step their index on every access */
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_TABLE_ADDR, (int)kgl_table_addr(KGL_TABLE_WALK, 5, 30), 0xF), 0);
+    kgl_dpi_cycle(id, 0);
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_TABLE_DATA, 0x1AB, 0xF), 0);
+    kgl_dpi_cycle(id, 0);
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_TABLE_DATA, 0x2CD, 0xF), 0);
+    kgl_dpi_cycle(id, 0);
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_TABLE_DATA, 0, 0xF), 1);
+    CHECK_EQ(kgl_dpi_apb_read(id, KGL_REG_TABLE_ADDR, &data), 0);
+    CHECK_EQ(data, (int)kgl_table_addr(KGL_TABLE_WALK, 5, 32));
+
+    /* run-static writes wait for run clear, shadowed ones do not */
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_CTRL, 1, 0xF), 0);
+    kgl_dpi_cycle(id, 0);
+    CHECK_EQ(kgl_dpi_apb_write(id, KGL_REG_ENERGY_SHIFT, 1, 0xF), 1);
+    CHECK_EQ(kgl_dpi_apb_write(id, kgl_block_reg(0, KGL_BLK_COARSE_OFFSET), 1, 0xF), 1);
+    CHECK_EQ(kgl_dpi_apb_write(id, kgl_block_reg(0, KGL_BLK_HOLDOFF), 40, 0xF), 0);
+    kgl_dpi_cycle(id, 0);
+    CHECK_EQ(kgl_dpi_apb_read(id, kgl_block_reg(0, KGL_BLK_HOLDOFF), &data), 0);
+    CHECK_EQ(data, 40);
+    CHECK_EQ(kgl_dpi_heff(id, 0), 24);
+    kgl_dpi_apply(id, 0);
+    CHECK_EQ(kgl_dpi_heff(id, 0), 40);
+    kgl_dpi_free(id);
+}
+
+int main(void)
+{
+    test_mwd_single();
+    test_mwd_double();
+    test_saturation();
+    test_cft_division();
+    test_reciprocal();
+    test_builder();
+    test_prompt_pair();
+    test_delayed_pair();
+    test_policies();
+    test_decision_time();
+    test_delayed_order();
+    test_pair_rules();
+    test_wrap();
+    test_admission();
+    test_lanes();
+    test_lane_rules(0);
+    test_lane_rules(1);
+    test_hit_ranges();
+    test_baseline();
+    test_stuck();
+    test_packets();
+    test_checker();
+    test_registers();
+
+    printf("model self-test: %d checks, %d failed\n", checks, failures);
+    return failures == 0 ? 0 : 1;
+}
