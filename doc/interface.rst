@@ -288,7 +288,7 @@ While ``CTRL.RUN`` is clear, arrivals have no outcome and are not counted. A
 hit that is open when the run bit clears completes normally.
 
 The protection interval restarts at every arrival, whatever its outcome and
-whether or not ``CTRL.RUN`` is set. It runs for the ``m + d`` instants after
+whether or not ``CTRL.RUN`` is set. A clear does not end it. It runs for the ``m + d`` instants after
 the arrival. An arrival at ``n`` is therefore protected when an earlier
 arrival happened at ``n'`` with ``n - n' <= m + d``. We added it because a
 pulse late in one hit's busy time still has an MWD response when the next hit
@@ -595,7 +595,8 @@ A visited class with a packet adds its quantum (``QUANTUM_*``, beats) to its
 deficit and sends packets while the deficit covers the next packet's length.
 A class found empty has its deficit cleared. Inside the singles list and the
 snapshot class, a second deficit round robin visits the blocks in index order
-with the quantum ``8 * weight`` beats (a weight of 0 counts as 1). The order of
+with the quantum ``8 * weight`` beats (a weight of 0 counts as 1, and a
+class quantum of 0 counts as 1). The order of
 packets between classes is free for verification, while the order within a
 class and within one block of the singles list is exact.
 
@@ -697,8 +698,9 @@ Frames
 While ``CTRL.RUN`` is set and ``FRAME_PERIOD`` is not 0, a frame boundary
 occurs every ``FRAME_PERIOD`` sample instants, counted from the instant the
 run bit was set. The first boundary of a run carries frame number 0. Each
-boundary queues one frame mark. A boundary that finds the previous mark not
-yet sent is merged into it, and the mark carries the later number and values.
+boundary queues one frame mark. A boundary that comes while the previous mark
+is still waiting or being sent advances the frame number but queues no mark,
+so frame numbers in the stream can skip.
 
 Snapshots
 ^^^^^^^^^
@@ -1096,8 +1098,10 @@ Reconfiguration
 
 Writing 1 to bit ``b`` of ``COMMIT`` marks block ``b`` pending. The commit
 starts at the next frame boundary, or at the next time base step when
-``CTRL.RUN`` is clear or ``FRAME_PERIOD`` is 0. Drain is counted in time base
-steps, so it also runs for a block that is disabled or unlocked. A busy block first finishes its hit. The block
+``CTRL.RUN`` is clear or ``FRAME_PERIOD`` is 0. An idle block starts its drain
+at the lane instant after the one in which it takes the commit. Drain lasts 32
+of the lane's instants, or 128 cycles while the lane is disabled or unlocked,
+and a tag error during drain does not shorten it. A busy block first finishes its hit. The block
 then spends 32 instants in drain, which is longer than the time a hit needs to
 leave the lane and the block builder. At the end of drain the shadow copy
 becomes active, the block's filter state, history, baseline, stuck detection
@@ -1105,8 +1109,8 @@ and token bucket are cleared, and the block enters settle. A commit to a
 disabled block or one that disables the block is applied the same way.
 
 Settle has a fill phase of ``m + L + d`` instants (with the new settings), then
-a baseline phase that ends at the first baseline update after the clear. The
-block is then idle. Arrivals in drain or settle are drain losses. A relock
+a baseline phase that ends with the instant of the first baseline update after
+the clear. The block is idle from the next instant. Arrivals in drain or settle are drain losses. A relock
 after a tag error enters settle the same way, without drain. A commit written
 while the block is already in drain or settle is kept pending and starts at
 the next boundary after the block is idle. Dead time counts every busy, drain

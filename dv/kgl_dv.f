@@ -9,3 +9,9 @@ dv/checkers/kgl_common_bind.sv
 dv/checkers/kgl_blockbuild_chk.sv
 dv/checkers/kgl_admit_chk.sv
 dv/checkers/kgl_core_bb_bind.sv
+dv/checkers/kgl_egress_chk.sv
+dv/checkers/kgl_egress_bind.sv
+dv/checkers/kgl_mwd_chk.sv
+dv/checkers/kgl_hitdet_chk.sv
+dv/checkers/kgl_lane_chk.sv
+dv/checkers/kgl_lane_bind.sv

@@ -1,6 +1,7 @@
 // Synthesizable RTL, paths relative to the repository root
 // package
 rtl/kgl_pkg.sv
+rtl/lane/kgl_lane_pkg.sv
 // common
 rtl/common/kgl_reset_sync.sv
 rtl/common/kgl_skid.sv
@@ -14,3 +15,18 @@ rtl/core/kgl_build_tables.sv
 rtl/core/kgl_blockbuild.sv
 rtl/core/kgl_admit_buffer.sv
 rtl/core/kgl_admit.sv
+rtl/core/kgl_egress_pick.sv
+rtl/core/kgl_egress_coinc_queue.sv
+rtl/core/kgl_egress_singles_queue.sv
+rtl/core/kgl_egress_singles_sched.sv
+rtl/core/kgl_egress_snap_sched.sv
+rtl/core/kgl_egress_class_sched.sv
+rtl/core/kgl_egress_issue.sv
+rtl/core/kgl_egress.sv
+// lane
+rtl/lane/kgl_ingress.sv
+rtl/lane/kgl_mwd.sv
+rtl/lane/kgl_shaper.sv
+rtl/lane/kgl_cft.sv
+rtl/lane/kgl_hitdet.sv
+rtl/lane/kgl_lane.sv

@@ -1,6 +1,7 @@
 // Per-block lane
 module kgl_lane
   import kgl_pkg::*;
+  import kgl_lane_pkg::*;
 #(
     parameter int unsigned SAMPLE_WIDTH = 14
 ) (
@@ -47,5 +48,237 @@ module kgl_lane
     input logic egress_lane_snap_read,
     input logic [SNAP_ADDR_W-1:0] egress_lane_snap_address,
     output logic [63:0] lane_egress_snap_data
+
 );
+
+  localparam int unsigned X_W = SAMPLE_WIDTH + 3;
+  localparam int unsigned HW = SAMPLE_WIDTH + 4;
+  localparam int unsigned E_W = SAMPLE_WIDTH + 10;
+
+  // Epoch and the configuration of instants that started before the apply
+  logic epoch_q;
+  kgl_lane_cfg_t cfg_hold_q;
+
+  // Ingress
+  kgl_lane_token_t ingress_mwd_token_s4;
+  kgl_lane_token_t ingress_mwd_token_s5;
+  logic signed [X_W-1:0] ingress_mwd_x_s5;
+  logic [TS_RING_W-1:0] cft_ingress_ts_seq;
+  kgl_count_t ingress_cft_ts;
+  logic ingress_ctrl_tag_error;
+  logic ingress_ctrl_overrange;
+  logic ingress_ctrl_stuck_event;
+
+  // MWD
+  kgl_lane_token_t mwd_lane_token_s15;
+  logic signed [HW-1:0] mwd_lane_y_s15;
+  logic [CHANNELS-1:0][HW-1:0] mwd_shaper_y_old_s16;
+  logic [CHANNELS-1:0][HW-1:0] mwd_cft_y_delayed_s17;
+
+  // Shaper
+  logic shaper_lane_over_s16;
+  logic shaper_hitdet_base_update;
+  logic [CHANNELS-1:0][E_W-1:0] shaper_hitdet_energy;
+
+  // CFT
+  logic [CHANNELS-1:0] cft_hitdet_found;
+  logic [CHANNELS-1:0] cft_hitdet_over;
+  logic [CHANNELS-1:0][FRACTION_W-1:0] cft_hitdet_fraction;
+  kgl_count_t [CHANNELS-1:0] cft_hitdet_ts;
+  logic [WALK_W-1:0] cft_hitdet_walk;
+
+  // Hit detector
+  logic hitdet_ingress_clear;
+  logic hitdet_shaper_step;
+  logic hitdet_shaper_clear;
+  logic hitdet_shaper_window;
+  logic hitdet_shaper_quiet;
+  logic hitdet_shaper_pick_start;
+  logic [SEQ_W-1:0] hitdet_shaper_pick_seq;
+  logic hitdet_cft_search_start;
+  logic [SEQ_W-1:0] hitdet_cft_search_seq;
+  logic hitdet_cft_search_stop;
+  logic [4:0] hitdet_cft_walk_index;
+  logic hitdet_ctrl_arrival;
+  logic hitdet_ctrl_hit_opened;
+  logic hitdet_ctrl_pileup;
+  logic hitdet_ctrl_drain_loss;
+  logic hitdet_ctrl_no_time;
+  logic hitdet_ctrl_dead_time;
+
+  // Snapshot side, not built yet
+  logic [SNAP_ADDR_W+2:0] snapshot_unused;
+
+  // The controller copies shadow to active in the cycle after the apply
+  // pulse, so the old configuration is still on ctrl_lane_cfg when it is held.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= 1'b0;
+    end else if (lane_ctrl_apply) begin
+      epoch_q <= !epoch_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_ctrl_apply) begin
+      cfg_hold_q <= ctrl_lane_cfg;
+    end
+  end
+
+  kgl_ingress #(
+      .SAMPLE_WIDTH(SAMPLE_WIDTH)
+  ) u_ingress (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .lane_sample             (lane_sample),
+      .lane_tag                (lane_tag),
+      .lane_valid              (lane_valid),
+      .ctrl_lane_time_count    (ctrl_lane_time_count),
+      .ctrl_lane_cfg           (ctrl_lane_cfg),
+      .lane_cfg_hold           (cfg_hold_q),
+      .lane_epoch              (epoch_q),
+      .hitdet_ingress_clear    (hitdet_ingress_clear),
+      .ingress_mwd_token_s4    (ingress_mwd_token_s4),
+      .ingress_mwd_token_s5    (ingress_mwd_token_s5),
+      .ingress_mwd_x_s5        (ingress_mwd_x_s5),
+      .cft_ingress_ts_seq      (cft_ingress_ts_seq),
+      .ingress_cft_ts          (ingress_cft_ts),
+      .ingress_ctrl_tag_error  (ingress_ctrl_tag_error),
+      .ingress_ctrl_overrange  (ingress_ctrl_overrange),
+      .ingress_ctrl_stuck_event(ingress_ctrl_stuck_event),
+      .ingress_ctrl_stuck      (lane_ctrl_stuck)
+  );
+
+  kgl_mwd #(
+      .SAMPLE_WIDTH(SAMPLE_WIDTH)
+  ) u_mwd (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl_lane_cfg        (ctrl_lane_cfg),
+      .lane_cfg_hold        (cfg_hold_q),
+      .lane_epoch           (epoch_q),
+      .ingress_mwd_token_s4 (ingress_mwd_token_s4),
+      .ingress_mwd_token_s5 (ingress_mwd_token_s5),
+      .ingress_mwd_x_s5     (ingress_mwd_x_s5),
+      .mwd_lane_token_s15   (mwd_lane_token_s15),
+      .mwd_lane_y_s15       (mwd_lane_y_s15),
+      .mwd_shaper_y_old_s16 (mwd_shaper_y_old_s16),
+      .mwd_cft_y_delayed_s17(mwd_cft_y_delayed_s17)
+  );
+
+  kgl_shaper #(
+      .SAMPLE_WIDTH(SAMPLE_WIDTH)
+  ) u_shaper (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ctrl_lane_cfg             (ctrl_lane_cfg),
+      .mwd_lane_token_s15        (mwd_lane_token_s15),
+      .mwd_lane_y_s15            (mwd_lane_y_s15),
+      .mwd_shaper_y_old_s16      (mwd_shaper_y_old_s16),
+      .shaper_lane_over_s16      (shaper_lane_over_s16),
+      .hitdet_shaper_step        (hitdet_shaper_step),
+      .hitdet_shaper_clear       (hitdet_shaper_clear),
+      .hitdet_shaper_window      (hitdet_shaper_window),
+      .hitdet_shaper_quiet       (hitdet_shaper_quiet),
+      .shaper_hitdet_base_update (shaper_hitdet_base_update),
+      .shaper_ctrl_baseline_valid(lane_ctrl_baseline_valid),
+      .hitdet_shaper_pick_start  (hitdet_shaper_pick_start),
+      .hitdet_shaper_pick_seq    (hitdet_shaper_pick_seq),
+      .shaper_hitdet_energy      (shaper_hitdet_energy)
+  );
+
+  kgl_cft #(
+      .SAMPLE_WIDTH(SAMPLE_WIDTH)
+  ) u_cft (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctrl_lane_cfg          (ctrl_lane_cfg),
+      .mwd_lane_token_s15     (mwd_lane_token_s15),
+      .mwd_lane_y_s15         (mwd_lane_y_s15),
+      .mwd_cft_y_delayed_s17  (mwd_cft_y_delayed_s17),
+      .shaper_lane_over_s16   (shaper_lane_over_s16),
+      .cft_ingress_ts_seq     (cft_ingress_ts_seq),
+      .ingress_cft_ts         (ingress_cft_ts),
+      .hitdet_cft_search_start(hitdet_cft_search_start),
+      .hitdet_cft_search_seq  (hitdet_cft_search_seq),
+      .hitdet_cft_search_stop (hitdet_cft_search_stop),
+      .cft_hitdet_found       (cft_hitdet_found),
+      .cft_hitdet_over        (cft_hitdet_over),
+      .cft_hitdet_fraction    (cft_hitdet_fraction),
+      .cft_hitdet_ts          (cft_hitdet_ts),
+      .hitdet_cft_walk_index  (hitdet_cft_walk_index),
+      .cft_hitdet_walk        (cft_hitdet_walk),
+      .ctrl_lane_walk_write   (ctrl_lane_walk_write),
+      .ctrl_lane_walk_index   (ctrl_lane_walk_index),
+      .ctrl_lane_walk_data    (ctrl_lane_walk_data),
+      .lane_ctrl_walk_data    (lane_ctrl_walk_data)
+  );
+
+  kgl_hitdet #(
+      .SAMPLE_WIDTH(SAMPLE_WIDTH)
+  ) u_hitdet (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_lane_cfg            (ctrl_lane_cfg),
+      .lane_cfg_hold            (cfg_hold_q),
+      .lane_epoch               (epoch_q),
+      .ctrl_lane_run            (ctrl_lane_run),
+      .ctrl_lane_commit         (ctrl_lane_commit),
+      .lane_ctrl_commit_ack     (lane_ctrl_commit_ack),
+      .lane_ctrl_apply          (lane_ctrl_apply),
+      .hitdet_ingress_clear     (hitdet_ingress_clear),
+      .mwd_lane_token_s15       (mwd_lane_token_s15),
+      .mwd_lane_y_s15           (mwd_lane_y_s15),
+      .shaper_lane_over_s16     (shaper_lane_over_s16),
+      .hitdet_shaper_step       (hitdet_shaper_step),
+      .hitdet_shaper_clear      (hitdet_shaper_clear),
+      .hitdet_shaper_window     (hitdet_shaper_window),
+      .hitdet_shaper_quiet      (hitdet_shaper_quiet),
+      .shaper_hitdet_base_update(shaper_hitdet_base_update),
+      .hitdet_shaper_pick_start (hitdet_shaper_pick_start),
+      .hitdet_shaper_pick_seq   (hitdet_shaper_pick_seq),
+      .shaper_hitdet_energy     (shaper_hitdet_energy),
+      .hitdet_cft_search_start  (hitdet_cft_search_start),
+      .hitdet_cft_search_seq    (hitdet_cft_search_seq),
+      .hitdet_cft_search_stop   (hitdet_cft_search_stop),
+      .cft_hitdet_found         (cft_hitdet_found),
+      .cft_hitdet_over          (cft_hitdet_over),
+      .cft_hitdet_fraction      (cft_hitdet_fraction),
+      .cft_hitdet_ts            (cft_hitdet_ts),
+      .hitdet_cft_walk_index    (hitdet_cft_walk_index),
+      .cft_hitdet_walk          (cft_hitdet_walk),
+      .lane_ctrl_state          (lane_ctrl_state),
+      .lane_ctrl_idle           (lane_ctrl_idle),
+      .hitdet_ctrl_arrival      (hitdet_ctrl_arrival),
+      .hitdet_ctrl_hit_opened   (hitdet_ctrl_hit_opened),
+      .hitdet_ctrl_pileup       (hitdet_ctrl_pileup),
+      .hitdet_ctrl_drain_loss   (hitdet_ctrl_drain_loss),
+      .hitdet_ctrl_no_time      (hitdet_ctrl_no_time),
+      .hitdet_ctrl_dead_time    (hitdet_ctrl_dead_time),
+      .lane_build_hit_valid     (lane_build_hit_valid),
+      .lane_build_hit           (lane_build_hit)
+  );
+
+  // Counter strobes, each event once
+  always_comb begin
+    lane_ctrl_events.arrival = hitdet_ctrl_arrival;
+    lane_ctrl_events.hit_opened = hitdet_ctrl_hit_opened;
+    lane_ctrl_events.pileup = hitdet_ctrl_pileup;
+    lane_ctrl_events.drain_loss = hitdet_ctrl_drain_loss;
+    lane_ctrl_events.no_time = hitdet_ctrl_no_time;
+    lane_ctrl_events.dead_time = hitdet_ctrl_dead_time;
+    lane_ctrl_events.tag_error = ingress_ctrl_tag_error;
+    lane_ctrl_events.overrange = {2'b00, ingress_ctrl_overrange};
+    lane_ctrl_events.stuck_event = ingress_ctrl_stuck_event;
+    lane_ctrl_events.snapshot_drop = 1'b0;
+  end
+
+  // Snapshot ring and packet buffer come later, the read side stays empty
+  assign lane_egress_snap_valid = 1'b0;
+  assign lane_egress_snap_desc = '0;
+  assign lane_egress_snap_data = '0;
+  assign snapshot_unused = {
+    ctrl_lane_snapshot_enable, egress_lane_snap_pop, egress_lane_snap_read, egress_lane_snap_address
+  };
+
 endmodule

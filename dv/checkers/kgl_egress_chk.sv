@@ -1,0 +1,294 @@
+// Assertions for kgl_egress
+module kgl_egress_chk
+  import kgl_pkg::*;
+#(
+    parameter  int unsigned NUM_BLOCKS        = 16,
+    parameter  int unsigned COINC_QUEUE_DEPTH = 64,
+    parameter  int unsigned SINGLES_DEPTH     = 8,
+    parameter  int unsigned BEAT_BUFFER       = 8,
+    localparam int unsigned COINC_COUNT_W     = $clog2(COINC_QUEUE_DEPTH + 1),
+    localparam int unsigned SINGLES_COUNT_W   = $clog2(SINGLES_DEPTH + 1),
+    localparam int unsigned INDEX_W           = $clog2(NUM_BLOCKS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic                        coinc_egress_prompt_valid,
+    input kgl_coinc_t                  coinc_egress_prompt,
+    input logic                        egress_coinc_prompt_ready,
+    input logic                        coinc_egress_delayed_valid,
+    input kgl_coinc_t                  coinc_egress_delayed,
+    input logic                        egress_coinc_delayed_ready,
+    input logic       [NUM_BLOCKS-1:0] ctrl_egress_singles_enable,
+    input logic                        egress_ctrl_singles_drop,
+    input logic       [   BLOCK_W-1:0] egress_ctrl_singles_drop_block,
+    input logic       [NUM_BLOCKS-1:0] lane_egress_snap_valid,
+    input logic       [NUM_BLOCKS-1:0] egress_lane_snap_pop,
+    input logic       [NUM_BLOCKS-1:0] egress_lane_snap_read,
+    input logic                        ctrl_egress_frame_valid,
+    input logic                        egress_ctrl_frame_taken,
+    input logic                        egress_ctrl_frame_read,
+    input logic       [          63:0] m_axis_tdata,
+    input logic                        m_axis_tvalid,
+    input logic                        m_axis_tlast,
+    input logic                        m_axis_tready,
+
+    // Internal state
+    input logic [COINC_COUNT_W-1:0]                      prompt_occupancy,
+    input logic                                          prompt_read,
+    input logic [COINC_COUNT_W-1:0]                      delayed_occupancy,
+    input logic                                          delayed_read,
+    input logic                                          singles_in_valid,
+    input logic [      BLOCK_W-1:0]                      singles_in_block_field,
+    input logic                                          singles_write,
+    input logic [   NUM_BLOCKS-1:0][SINGLES_COUNT_W-1:0] singles_occupancy,
+    input logic [   NUM_BLOCKS-1:0][SINGLES_COUNT_W-1:0] singles_unclaimed,
+    input logic                                          singles_read,
+    input logic [      INDEX_W-1:0]                      singles_read_block,
+    input logic                                          beat_push,
+    input logic                                          beat_ready
+);
+
+  localparam logic [7:0] FRAME_LENGTH = 8'(2 + 2 * NUM_BLOCKS);
+  localparam int unsigned SNAP_WORDS_MAX = 32;
+
+  // Stream handshake
+  a_tvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid);
+  a_tdata_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=> $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ));
+  a_tvalid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+  a_tvalid_first_cycle :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !m_axis_tvalid);
+  a_known_control :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        m_axis_tvalid,
+        egress_coinc_prompt_ready,
+        egress_coinc_delayed_ready,
+        egress_ctrl_singles_drop,
+        egress_lane_snap_pop,
+        egress_lane_snap_read,
+        egress_ctrl_frame_taken,
+        egress_ctrl_frame_read
+      }
+  ));
+  a_known_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !$isunknown(
+      {m_axis_tdata, m_axis_tlast}
+  ));
+
+  // Packet framing
+  logic       in_packet_q;
+  logic [7:0] beat_q;
+  logic [7:0] length_q;
+  logic [3:0] type_q;
+  logic       beat_sent;
+  logic       header;
+  logic [3:0] header_type;
+  logic [7:0] header_length;
+  logic [7:0] beat_index;
+  logic [3:0] beat_type;
+  logic       length_legal;
+
+  assign beat_sent     = m_axis_tvalid && m_axis_tready;
+  assign header        = !in_packet_q;
+  assign header_type   = m_axis_tdata[63:60];
+  assign header_length = m_axis_tdata[59:52];
+  assign beat_index    = header ? 8'd0 : beat_q;
+  assign beat_type     = header ? header_type : type_q;
+
+  always_comb begin
+    case (header_type)
+      PACKET_SINGLE: length_legal = header_length == 8'd2;
+      PACKET_PROMPT: length_legal = header_length == 8'd3;
+      PACKET_DELAYED: length_legal = header_length == 8'd3;
+      PACKET_SNAPSHOT:
+      length_legal = header_length >= 8'd2 && header_length <= 8'(SNAP_WORDS_MAX + 1);
+      PACKET_FRAME_MARK: length_legal = header_length == FRAME_LENGTH;
+      default: length_legal = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet_q <= 1'b0;
+      beat_q      <= '0;
+      length_q    <= '0;
+      type_q      <= '0;
+    end else if (beat_sent) begin
+      if (header) begin
+        length_q <= header_length;
+        type_q   <= header_type;
+      end
+      in_packet_q <= !m_axis_tlast;
+      beat_q      <= m_axis_tlast ? 8'd0 : beat_index + 1'b1;
+    end
+  end
+
+  a_header_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_sent && header |-> length_legal);
+  a_tlast_at_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_sent |-> m_axis_tlast == (beat_index + 1'b1 == (header ? header_length : length_q)));
+
+  // Reserved bits are zero
+  a_single_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_sent && beat_type == PACKET_SINGLE |->
+      (beat_index == 0 ? m_axis_tdata[22:16] == '0 : m_axis_tdata[63:54] == '0));
+  a_coinc_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_sent && (beat_type == PACKET_PROMPT || beat_type == PACKET_DELAYED) |->
+      (beat_index == 0 ? m_axis_tdata[25:0] == '0 :
+       beat_index == 1 ? m_axis_tdata[55:54] == '0 : m_axis_tdata[15:0] == '0));
+  a_snapshot_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_sent && header && header_type == PACKET_SNAPSHOT |-> m_axis_tdata[40] == 1'b0);
+  a_frame_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_sent && beat_type == PACKET_FRAME_MARK && beat_index < 2 |->
+      (beat_index == 0 ? m_axis_tdata[51:32] == '0 :
+       m_axis_tdata[63:54] == '0 && m_axis_tdata[5:0] == '0));
+
+  // Coincidence queues never overflow, never underflow and never lose a record
+  a_prompt_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prompt_occupancy <= COINC_COUNT_W'(COINC_QUEUE_DEPTH));
+  a_delayed_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delayed_occupancy <= COINC_COUNT_W'(COINC_QUEUE_DEPTH));
+  a_prompt_ready_only_full :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !egress_coinc_prompt_ready |-> prompt_occupancy == COINC_COUNT_W'(COINC_QUEUE_DEPTH));
+  a_delayed_ready_only_full :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !egress_coinc_delayed_ready |-> delayed_occupancy == COINC_COUNT_W'(COINC_QUEUE_DEPTH));
+  a_prompt_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) prompt_read |-> prompt_occupancy != '0);
+  a_delayed_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) delayed_read |-> delayed_occupancy != '0);
+  a_prompt_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coinc_egress_prompt_valid && !egress_coinc_prompt_ready |=>
+      coinc_egress_prompt_valid && $stable(
+      coinc_egress_prompt
+  ));
+  a_delayed_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coinc_egress_delayed_valid && !egress_coinc_delayed_ready |=>
+      coinc_egress_delayed_valid && $stable(
+      coinc_egress_delayed
+  ));
+
+  // Records accepted minus packets sent equals what the queue and the issuer hold
+  localparam int unsigned IN_ISSUE_MAX = BEAT_BUFFER / 3 + 2;
+  logic [31:0] prompt_in_q;
+  logic [31:0] prompt_out_q;
+  logic [31:0] delayed_in_q;
+  logic [31:0] delayed_out_q;
+  logic [31:0] prompt_held;
+  logic [31:0] delayed_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prompt_in_q   <= '0;
+      prompt_out_q  <= '0;
+      delayed_in_q  <= '0;
+      delayed_out_q <= '0;
+    end else begin
+      if (coinc_egress_prompt_valid && egress_coinc_prompt_ready) begin
+        prompt_in_q <= prompt_in_q + 1'b1;
+      end
+      if (coinc_egress_delayed_valid && egress_coinc_delayed_ready) begin
+        delayed_in_q <= delayed_in_q + 1'b1;
+      end
+      if (beat_sent && header && header_type == PACKET_PROMPT) begin
+        prompt_out_q <= prompt_out_q + 1'b1;
+      end
+      if (beat_sent && header && header_type == PACKET_DELAYED) begin
+        delayed_out_q <= delayed_out_q + 1'b1;
+      end
+    end
+  end
+
+  assign prompt_held  = prompt_in_q - prompt_out_q;
+  assign delayed_held = delayed_in_q - delayed_out_q;
+
+  a_prompt_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prompt_held >= 32'(prompt_occupancy) && prompt_held <= 32'(prompt_occupancy) + IN_ISSUE_MAX);
+  a_delayed_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delayed_held >= 32'(delayed_occupancy) && delayed_held <= 32'(delayed_occupancy) + IN_ISSUE_MAX);
+
+  // Singles list: an enabled single is written or reported as a drop, and
+  // only a full queue drops
+  logic [INDEX_W-1:0] singles_in_block;
+  logic               singles_in_enabled;
+  logic               singles_in_full;
+
+  assign singles_in_block = INDEX_W'(singles_in_block_field);
+  assign singles_in_enabled = singles_in_valid && 32'(singles_in_block_field) < NUM_BLOCKS &&
+                              ctrl_egress_singles_enable[singles_in_block];
+  assign singles_in_full = singles_occupancy[singles_in_block] == SINGLES_COUNT_W'(SINGLES_DEPTH);
+
+  a_single_written_or_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      singles_in_enabled |-> singles_write != singles_in_full);
+  a_single_drop_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      singles_in_enabled && singles_in_full |=>
+      egress_ctrl_singles_drop && egress_ctrl_singles_drop_block == $past(
+      singles_in_block_field
+  ));
+  a_single_drop_only_full :
+  assert property (@(posedge clk) disable iff (!rst_n) egress_ctrl_singles_drop |-> $past(
+      singles_in_enabled && singles_in_full
+  ));
+  a_singles_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      singles_read |-> singles_occupancy[singles_read_block] != '0);
+
+  for (genvar b = 0; b < NUM_BLOCKS; b++) begin : g_block
+    a_singles_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        singles_occupancy[b] <= SINGLES_COUNT_W'(SINGLES_DEPTH) &&
+        singles_unclaimed[b] <= singles_occupancy[b]);
+    a_snap_pop_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        egress_lane_snap_pop[b] |-> lane_egress_snap_valid[b]);
+    a_snap_read_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        egress_lane_snap_read[b] |-> lane_egress_snap_valid[b]);
+  end
+
+  // Snapshot and frame ports
+  a_snap_read_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(egress_lane_snap_read));
+  a_snap_pop_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(egress_lane_snap_pop));
+  a_snap_pop_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_lane_snap_pop != '0 |-> egress_lane_snap_pop == egress_lane_snap_read);
+  a_frame_taken_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_ctrl_frame_taken |-> ctrl_egress_frame_valid);
+  a_frame_read_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_ctrl_frame_read |-> ctrl_egress_frame_valid);
+
+  // The beat buffer never sees a push while full
+  a_beat_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_ready);
+
+endmodule

@@ -1,0 +1,119 @@
+// Assertions on the block state machine: arrival accounting and hold-off
+module kgl_hitdet_chk
+  import kgl_pkg::*;
+  import kgl_lane_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input kgl_lane_cfg_t ctrl_lane_cfg,
+    input logic run_arrival,
+    input logic open_hit,
+    input logic pileup_arrival,
+    input logic drain_arrival,
+    input logic abandon,
+    input logic step,
+    input logic marker,
+    input logic [LENGTH_W-1:0] heff_q,
+    input kgl_block_state_e state_q,
+    input logic baseline_phase_q,
+    input logic shaper_hitdet_base_update,
+    input logic [LENGTH_W-1:0] busy_left_q
+);
+
+  localparam int unsigned COUNT_W = 32;
+
+  logic [COUNT_W-1:0] arrivals_q;
+  logic [COUNT_W-1:0] opened_q;
+  logic [COUNT_W-1:0] pileups_q;
+  logic [COUNT_W-1:0] drains_q;
+  logic [LENGTH_W-1:0] heff_expected_q;
+  logic heff_ready_q;
+  kgl_lane_cfg_t cfg_unused;
+
+  function automatic int unsigned clamp(input int unsigned value, input int unsigned low,
+                                        input int unsigned high);
+    return (value < low) ? low : ((value > high) ? high : value);
+  endfunction
+
+  function automatic int unsigned heff_formula(
+      input int unsigned m1, input int unsigned m2, input logic double_mwd,
+      input int unsigned trap_length, input int unsigned cft_delay, input int unsigned gap,
+      input int unsigned holdoff);
+    int unsigned m;
+    int unsigned length;
+    int unsigned delay;
+    int unsigned longest;
+    m = clamp(m1, 2, 32) + (double_mwd ? clamp(m2, 2, 32) : 0);
+    length = clamp(trap_length, 2, 32);
+    delay = clamp(cft_delay, 1, 8);
+    longest = HOLDOFF_MIN;
+    if (holdoff > longest) longest = holdoff;
+    if (gap + length + 1 > longest) longest = gap + length + 1;
+    if (m + delay + 1 > longest) longest = m + delay + 1;
+    return (longest > HOLDOFF_MAX) ? HOLDOFF_MAX : longest;
+  endfunction
+
+  // Running totals of arrival outcomes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrivals_q <= '0;
+      opened_q <= '0;
+      pileups_q <= '0;
+      drains_q <= '0;
+      heff_ready_q <= 1'b0;
+    end else begin
+      arrivals_q <= arrivals_q + COUNT_W'(run_arrival);
+      opened_q <= opened_q + COUNT_W'(open_hit);
+      pileups_q <= pileups_q + COUNT_W'(pileup_arrival);
+      drains_q <= drains_q + COUNT_W'(drain_arrival);
+      heff_ready_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    heff_expected_q <= LENGTH_W'(heff_formula(
+        32'(ctrl_lane_cfg.m1),
+        32'(ctrl_lane_cfg.m2),
+        ctrl_lane_cfg.double_mwd,
+        32'(ctrl_lane_cfg.trap_length),
+        32'(ctrl_lane_cfg.cft_delay),
+        32'(ctrl_lane_cfg.gap),
+        32'(ctrl_lane_cfg.holdoff)
+    ));
+  end
+
+  // Only the hold-off fields are checked here
+  assign cfg_unused = ctrl_lane_cfg;
+
+  // Every arrival has exactly one outcome
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) run_arrival |-> $onehot(
+      {open_hit, pileup_arrival, drain_arrival}
+  ));
+  a_outcome_needs_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (open_hit || pileup_arrival || drain_arrival) |-> run_arrival);
+  a_accounting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arrivals_q == opened_q + pileups_q + drains_q);
+  a_abandon_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon |-> state_q == BLOCK_BUSY);
+
+  // Effective hold-off
+  a_heff_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      heff_q >= LENGTH_W'(HOLDOFF_MIN) && heff_q <= LENGTH_W'(HOLDOFF_MAX));
+  a_heff_formula :
+  assert property (@(posedge clk) disable iff (!rst_n) heff_ready_q |-> heff_q == heff_expected_q);
+  a_busy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == BLOCK_BUSY |-> busy_left_q != '0 && busy_left_q < LENGTH_W'(HOLDOFF_MAX));
+
+  // One block event per cycle, and the end of settle never meets a step
+  a_step_or_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) !(step && marker));
+  a_settle_end_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shaper_hitdet_base_update && state_q == BLOCK_SETTLE && baseline_phase_q |-> !step && !marker);
+
+endmodule

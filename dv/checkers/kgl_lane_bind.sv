@@ -1,0 +1,41 @@
+// Checker binds for the lane
+
+bind kgl_lane kgl_lane_chk u_kgl_lane_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .lane_build_hit_valid(lane_build_hit_valid),
+    .lane_build_hit      (lane_build_hit),
+    .lane_ctrl_state     (lane_ctrl_state),
+    .lane_ctrl_events    (lane_ctrl_events),
+    .lane_ctrl_commit_ack(lane_ctrl_commit_ack),
+    .lane_ctrl_apply     (lane_ctrl_apply),
+    .lane_ctrl_idle      (lane_ctrl_idle)
+);
+
+bind kgl_hitdet kgl_hitdet_chk u_kgl_hitdet_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .ctrl_lane_cfg            (ctrl_lane_cfg),
+    .run_arrival              (run_arrival),
+    .open_hit                 (open_hit),
+    .pileup_arrival           (pileup_arrival),
+    .drain_arrival            (drain_arrival),
+    .abandon                  (abandon),
+    .step                     (step),
+    .marker                   (marker),
+    .heff_q                   (heff_q),
+    .state_q                  (state_q),
+    .baseline_phase_q         (baseline_phase_q),
+    .shaper_hitdet_base_update(shaper_hitdet_base_update),
+    .busy_left_q              (busy_left_q)
+);
+
+bind kgl_mwd kgl_mwd_chk u_kgl_mwd_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .read_request (read_request),
+    .read_zero    (read_zero),
+    .write_request(write_request),
+    .read_age     ({token_q[15].age, token_q[14].age, token_q[9].age, ingress_mwd_token_s4.age}),
+    .write_age    ({token_q[15].age, token_q[10].age, token_s5.age})
+);

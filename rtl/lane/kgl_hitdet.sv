@@ -1,0 +1,694 @@
+// Arrival detector, block state machine and hit record.
+// The four channels of an instant are summed into Y, and an arrival is a
+// rising crossing of ARRIVAL_THRESH by F = Y[n] - Y[n-2]. Once per instant,
+// after channel 3, the state machine gives every arrival its one outcome,
+// runs the protection interval, hold-off, drain and settle, and starts the
+// energy pick and the CFT search of a new hit. At a + Heff the hit goes
+// through a short pipeline that picks the timing channel, adds the walk
+// correction and either sends the record or drops it.
+module kgl_hitdet
+  import kgl_pkg::*;
+  import kgl_lane_pkg::*;
+#(
+    parameter  int unsigned SAMPLE_WIDTH = 14,
+    localparam int unsigned HW           = SAMPLE_WIDTH + 4,
+    localparam int unsigned E_W          = SAMPLE_WIDTH + 10
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Configuration and run state
+    input kgl_lane_cfg_t ctrl_lane_cfg,
+    input kgl_lane_cfg_t lane_cfg_hold,
+    input logic lane_epoch,
+    input logic ctrl_lane_run,
+
+    // Commit handshake
+    input  logic ctrl_lane_commit,
+    output logic lane_ctrl_commit_ack,
+    output logic lane_ctrl_apply,
+    output logic hitdet_ingress_clear,
+
+    // Filter output and channel triggers
+    input kgl_lane_token_t mwd_lane_token_s15,
+    input logic signed [HW-1:0] mwd_lane_y_s15,
+    input logic shaper_lane_over_s16,
+
+    // Baseline and energy pick
+    output logic hitdet_shaper_step,
+    output logic hitdet_shaper_clear,
+    output logic hitdet_shaper_window,
+    output logic hitdet_shaper_quiet,
+    input logic shaper_hitdet_base_update,
+    output logic hitdet_shaper_pick_start,
+    output logic [SEQ_W-1:0] hitdet_shaper_pick_seq,
+    input logic [CHANNELS-1:0][E_W-1:0] shaper_hitdet_energy,
+
+    // CFT search and walk table
+    output logic hitdet_cft_search_start,
+    output logic [SEQ_W-1:0] hitdet_cft_search_seq,
+    output logic hitdet_cft_search_stop,
+    input logic [CHANNELS-1:0] cft_hitdet_found,
+    input logic [CHANNELS-1:0] cft_hitdet_over,
+    input logic [CHANNELS-1:0][FRACTION_W-1:0] cft_hitdet_fraction,
+    input kgl_count_t [CHANNELS-1:0] cft_hitdet_ts,
+    output logic [4:0] hitdet_cft_walk_index,
+    input logic [WALK_W-1:0] cft_hitdet_walk,
+
+    // Status, events and hits
+    output kgl_block_state_e lane_ctrl_state,
+    output logic lane_ctrl_idle,
+    output logic hitdet_ctrl_arrival,
+    output logic hitdet_ctrl_hit_opened,
+    output logic hitdet_ctrl_pileup,
+    output logic hitdet_ctrl_drain_loss,
+    output logic hitdet_ctrl_no_time,
+    output logic hitdet_ctrl_dead_time,
+    output logic lane_build_hit_valid,
+    output kgl_hit_t lane_build_hit
+);
+
+  localparam int unsigned Y_W = HW + 2;
+  localparam int unsigned F_W = HW + 3;
+  localparam int unsigned CMP_W = (F_W > THRESHOLD_W) ? F_W : THRESHOLD_W + 1;
+  localparam int unsigned FINAL_STAGES = 5;
+  localparam int unsigned LEAVE_W = 3;
+  localparam logic [LEAVE_W-1:0] LEAVE_DELAY = 3'd4;
+
+  // Instant gather at s15
+  kgl_lane_token_t token_s16;
+  logic signed [Y_W-1:0] y_sum_q;
+  logic [CHANNELS-1:0] stuck_gather_q;
+  logic overrange_gather_q;
+  logic over_gather_q;
+
+  // Block pipeline, one entry per instant or lock marker
+  kgl_lane_token_t block_s16;
+  kgl_lane_token_t block_s17;
+  kgl_lane_token_t block_s18;
+  logic [CHANNELS-1:0] stuck_s17;
+  logic [CHANNELS-1:0] stuck_s18;
+  logic overrange_s17;
+  logic overrange_s18;
+  logic over_s18;
+  logic arrival_s18;
+  logic signed [Y_W-1:0] y_back1_q;
+  logic signed [Y_W-1:0] y_back2_q;
+  logic signed [F_W-1:0] f_s17;
+  logic signed [CMP_W-1:0] threshold_s17;
+  logic above_s17;
+  logic above_before_s17;
+  logic above_q;
+
+  // Derived lengths
+  logic [SPAN_W-1:0] span;
+  logic [SPAN_W-1:0] protect_live;
+  logic [LENGTH_W-1:0] holdoff;
+  logic [LENGTH_W-1:0] heff_q;
+  logic [LENGTH_W-1:0] fill_q;
+  logic [SPAN_W-1:0] pick_offset_q;
+  logic [SPAN_W-1:0] protect_live_q;
+  logic [SPAN_W-1:0] protect_hold_q;
+
+  // State machine
+  kgl_block_state_e state_q;
+  kgl_block_state_e state_now;
+  logic baseline_phase_q;
+  logic baseline_now;
+  logic windows_q;
+  logic windows_now;
+  logic [LENGTH_W-1:0] fill_left_q;
+  logic [LENGTH_W-1:0] fill_now;
+  logic [LENGTH_W-1:0] busy_left_q;
+  logic [SPAN_W-1:0] protect_q;
+  logic commit_taken_q;
+  logic apply_done_q;
+  logic drain_timed_q;
+  logic [TIMER_W-1:0] timer_q;
+  logic apply_q;
+  logic ack_q;
+  logic [2:0] clear_delay_q;
+  logic [LEAVE_W-1:0] leave_q;
+
+  logic step;
+  logic marker;
+  logic fresh;
+  logic settle_entry;
+  logic protected_now;
+  logic run_arrival;
+  logic pileup_arrival;
+  logic drain_arrival;
+  logic open_hit;
+  logic quiet;
+  logic dead_step;
+  logic dead_tick;
+  logic accept_step;
+  logic accept_unlocked;
+  logic commit_due;
+  logic last_busy;
+  logic abandon;
+  logic start_step_drain;
+  logic start_timed_drain;
+
+  // Open hit
+  logic [SEQ_W-1:0] hit_seq_q;
+  logic hit_pileup_q;
+  logic hit_overrange_q;
+  logic [CHANNELS-1:0] hit_stuck_q;
+  logic in_pick_range;
+
+  // Hit record pipeline
+  logic [FINAL_STAGES:1] final_valid_q;
+  logic signed [E_W-1:0] final_energy_q[CHANNELS];
+  logic [CHANNELS-1:0] final_found_q;
+  logic [CHANNELS-1:0][FRACTION_W-1:0] final_fraction_q;
+  kgl_count_t [CHANNELS-1:0] final_ts_q;
+  logic [CHANNELS-1:0] final_qualified_q[FINAL_STAGES:1];
+  kgl_flags_t final_flags_q[FINAL_STAGES:1];
+  logic [CHANNELS-1:0][E_W-1:0] final_energy_bits_q[FINAL_STAGES:2];
+  logic [CHANNEL_W-1:0] pair_low_s2;
+  logic [CHANNEL_W-1:0] pair_high_s2;
+  logic pair_low_valid_s2;
+  logic pair_high_valid_s2;
+  logic signed [E_W-1:0] pair_low_energy_s2;
+  logic signed [E_W-1:0] pair_high_energy_s2;
+  logic [CHANNEL_W-1:0] timing_channel_q[FINAL_STAGES:3];
+  logic timed_s3;
+  logic signed [E_W-1:0] timing_energy_s3;
+  logic found_s4;
+  logic [FRACTION_W-1:0] fraction_s4;
+  kgl_count_t ts_s4;
+  logic signed [E_W-1:0] timing_energy_s4;
+  logic signed [E_W-1:0] shifted_s4;
+  logic timed_s4;
+  logic [4:0] walk_bin_s4;
+  logic drop_no_time_s5;
+  kgl_time_t crossing_time_s5;
+  logic signed [WALK_W-1:0] walk_s5;
+  logic drop_reject;
+  logic drop_no_time;
+  logic recount_pending_q;
+  logic recount_due;
+  logic pileup_step;
+
+  kgl_lane_cfg_t cfg_unused;
+  kgl_lane_token_t token_unused;
+
+  // Events
+  logic arrival_event_q;
+  logic opened_event_q;
+  logic pileup_event_q;
+  logic drain_event_q;
+  logic no_time_event_q;
+  logic dead_event_q;
+
+  // Instant gather: Y, stuck and overrange of all four channels
+  always_ff @(posedge clk) begin
+    if (mwd_lane_token_s15.kind == TOKEN_SAMPLE) begin
+      if (mwd_lane_token_s15.channel == '0) begin
+        y_sum_q <= Y_W'(mwd_lane_y_s15);
+        overrange_gather_q <= mwd_lane_token_s15.overrange;
+      end else begin
+        y_sum_q <= y_sum_q + Y_W'(mwd_lane_y_s15);
+        overrange_gather_q <= overrange_gather_q || mwd_lane_token_s15.overrange;
+      end
+      stuck_gather_q[mwd_lane_token_s15.channel] <= mwd_lane_token_s15.stuck;
+    end
+    if (token_s16.kind == TOKEN_SAMPLE) begin
+      over_gather_q <= shaper_lane_over_s16 || ((token_s16.channel != '0) && over_gather_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_s16 <= '0;
+      block_s16 <= '0;
+      block_s17 <= '0;
+      block_s18 <= '0;
+    end else begin
+      token_s16 <= mwd_lane_token_s15;
+      block_s16 <= mwd_lane_token_s15;
+      if ((mwd_lane_token_s15.kind == TOKEN_SAMPLE) && (mwd_lane_token_s15.channel != 2'd3)) begin
+        block_s16.kind <= TOKEN_NONE;
+      end
+      block_s17 <= block_s16;
+      block_s18 <= block_s17;
+    end
+  end
+
+  // s16 F = Y[n] - Y[n-2], both before the clear read as 0
+  always_ff @(posedge clk) begin
+    if (block_s16.kind == TOKEN_SAMPLE) begin
+      f_s17 <= F_W'(y_sum_q) - ((block_s16.age >= AGE_W'(2)) ? F_W'(y_back2_q) : '0);
+      y_back2_q <= y_back1_q;
+      y_back1_q <= y_sum_q;
+      stuck_s17 <= stuck_gather_q;
+      overrange_s17 <= overrange_gather_q;
+    end
+  end
+
+  // s17 rising edge of F >= ARRIVAL_THRESH, the threshold unsigned
+  assign threshold_s17 = $signed(CMP_W'(
+      (block_s17.epoch == lane_epoch) ?
+      ctrl_lane_cfg.arrival_threshold : lane_cfg_hold.arrival_threshold
+  ));
+  assign above_s17 = CMP_W'(f_s17) >= threshold_s17;
+  assign above_before_s17 = (block_s17.age == '0) ? (threshold_s17 <= 0) : above_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      above_q <= 1'b0;
+      arrival_s18 <= 1'b0;
+    end else if (block_s17.kind == TOKEN_SAMPLE) begin
+      above_q <= above_s17;
+      arrival_s18 <= above_s17 && !above_before_s17;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_s17.kind == TOKEN_SAMPLE) begin
+      stuck_s18 <= stuck_s17;
+      overrange_s18 <= overrange_s17;
+      over_s18 <= over_gather_q;
+    end
+  end
+
+  // Lengths from the active configuration
+  assign span = mwd_span(ctrl_lane_cfg.m1, ctrl_lane_cfg.m2, ctrl_lane_cfg.double_mwd);
+  assign protect_live = span + SPAN_W'(delay_clamp(ctrl_lane_cfg.cft_delay));
+
+  always_comb begin
+    holdoff = LENGTH_W'(HOLDOFF_MIN);
+    if (LENGTH_W'(ctrl_lane_cfg.holdoff) > holdoff) begin
+      holdoff = LENGTH_W'(ctrl_lane_cfg.holdoff);
+    end
+    if (LENGTH_W'(ctrl_lane_cfg.gap) + LENGTH_W'(window_clamp(
+            ctrl_lane_cfg.trap_length
+        )) + 1'b1 > holdoff) begin
+      holdoff = LENGTH_W'(ctrl_lane_cfg.gap) + LENGTH_W'(window_clamp(ctrl_lane_cfg.trap_length)) +
+          1'b1;
+    end
+    if (LENGTH_W'(protect_live) + 1'b1 > holdoff) begin
+      holdoff = LENGTH_W'(protect_live) + 1'b1;
+    end
+    if (holdoff > LENGTH_W'(HOLDOFF_MAX)) begin
+      holdoff = LENGTH_W'(HOLDOFF_MAX);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heff_q <= LENGTH_W'(HOLDOFF_MIN);
+      fill_q <= '0;
+      pick_offset_q <= '0;
+      protect_live_q <= '0;
+      protect_hold_q <= '0;
+    end else begin
+      heff_q <= holdoff;
+      fill_q <= LENGTH_W'(span) + LENGTH_W'(window_clamp(
+          ctrl_lane_cfg.trap_length
+      )) + LENGTH_W'(delay_clamp(
+          ctrl_lane_cfg.cft_delay
+      ));
+      pick_offset_q <= SPAN_W'(ctrl_lane_cfg.gap) + SPAN_W'(window_clamp(
+          ctrl_lane_cfg.trap_length
+      ));
+      protect_live_q <= protect_live;
+      if (apply_q) begin
+        protect_hold_q <= protect_live_q;
+      end
+    end
+  end
+
+  // Block step
+  assign step = block_s18.kind == TOKEN_SAMPLE;
+  assign marker = (block_s18.kind == TOKEN_ERROR) || (block_s18.kind == TOKEN_UNLOCK) ||
+      (block_s18.kind == TOKEN_DISABLE);
+  assign fresh = block_s18.age == '0;
+
+  // A fresh instant ends a drain only when it is the one the apply started
+  assign settle_entry = step && fresh && (state_q != BLOCK_DISABLED) &&
+      ((state_q != BLOCK_DRAIN) || (apply_done_q && (block_s18.epoch == lane_epoch)));
+  assign state_now = settle_entry ? BLOCK_SETTLE : state_q;
+  assign baseline_now = !settle_entry && baseline_phase_q;
+  assign windows_now = !settle_entry && windows_q;
+  assign fill_now = settle_entry ? fill_q : fill_left_q;
+  assign protected_now = protect_q != '0;
+
+  // Arrival outcomes, in the specified order
+  assign run_arrival = step && arrival_s18 && ctrl_lane_run;
+  assign pileup_arrival = run_arrival &&
+      ((state_now == BLOCK_BUSY) || ((state_now == BLOCK_IDLE) && protected_now));
+  assign drain_arrival = run_arrival && ((state_now == BLOCK_DRAIN) || (state_now == BLOCK_SETTLE));
+  assign open_hit = run_arrival && (state_now == BLOCK_IDLE) && !protected_now;
+
+  assign quiet = ((state_now == BLOCK_IDLE) || ((state_now == BLOCK_SETTLE) && baseline_now)) &&
+      !arrival_s18 && !protected_now && !over_s18;
+  assign dead_step = step && ctrl_lane_run && ((state_now == BLOCK_BUSY) ||
+      (state_now == BLOCK_SETTLE) || ((state_now == BLOCK_DRAIN) && !drain_timed_q));
+  assign dead_tick = ctrl_lane_run && (state_q == BLOCK_DRAIN) && drain_timed_q &&
+      (timer_q != '0) && (timer_q[1:0] == 2'b01);
+
+  // Commit handshake
+  assign accept_step = step && ctrl_lane_commit && !commit_taken_q &&
+      ((state_now == BLOCK_IDLE) || (state_now == BLOCK_BUSY));
+  assign accept_unlocked = !step && !marker && ctrl_lane_commit &&
+      ((state_q == BLOCK_DISABLED) || (state_q == BLOCK_UNLOCKED));
+  assign commit_due = commit_taken_q || accept_step;
+  assign last_busy = step && (state_now == BLOCK_BUSY) && (busy_left_q == LENGTH_W'(1));
+  assign abandon = (block_s18.kind == TOKEN_ERROR) && (state_q == BLOCK_BUSY);
+  assign start_step_drain = step && commit_due &&
+      (((state_now == BLOCK_IDLE) && !open_hit) || last_busy);
+  assign start_timed_drain = accept_unlocked || (abandon && commit_taken_q);
+  assign in_pick_range = (block_s18.seq - hit_seq_q) <= SEQ_W'(pick_offset_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= BLOCK_DISABLED;
+      baseline_phase_q <= 1'b0;
+      windows_q <= 1'b0;
+      fill_left_q <= '0;
+      busy_left_q <= '0;
+      protect_q <= '0;
+      commit_taken_q <= 1'b0;
+      apply_done_q <= 1'b0;
+      drain_timed_q <= 1'b0;
+      timer_q <= '0;
+      apply_q <= 1'b0;
+      ack_q <= 1'b0;
+      clear_delay_q <= '0;
+      leave_q <= '0;
+      hit_pileup_q <= 1'b0;
+      hit_overrange_q <= 1'b0;
+      hit_stuck_q <= '0;
+    end else begin
+      ack_q <= accept_step || accept_unlocked;
+      clear_delay_q <= {clear_delay_q[1:0], apply_q};
+
+      // Apply timer
+      apply_q <= timer_q == TIMER_W'(1);
+      if (timer_q != '0) begin
+        timer_q <= timer_q - 1'b1;
+      end
+      if (timer_q == TIMER_W'(1)) begin
+        apply_done_q <= 1'b1;
+      end
+
+      // Hit record launch, one instant after the last busy step
+      if (leave_q != '0) begin
+        leave_q <= leave_q - 1'b1;
+      end
+
+      if (marker) begin
+        unique case (block_s18.kind)
+          TOKEN_ERROR: begin
+            if (state_q == BLOCK_BUSY) begin
+              state_q <= commit_taken_q ? BLOCK_DRAIN : BLOCK_UNLOCKED;
+            end else if ((state_q != BLOCK_DRAIN) || apply_done_q) begin
+              state_q <= BLOCK_UNLOCKED;
+              apply_done_q <= 1'b0;
+            end
+          end
+          TOKEN_UNLOCK: begin
+            state_q <= BLOCK_UNLOCKED;
+            apply_done_q <= 1'b0;
+          end
+          default: begin
+            state_q <= BLOCK_DISABLED;
+            apply_done_q <= 1'b0;
+          end
+        endcase
+      end else if (step) begin
+        if (arrival_s18) begin
+          protect_q <= (block_s18.epoch == lane_epoch) ? protect_live_q : protect_hold_q;
+        end else if (protected_now) begin
+          protect_q <= protect_q - 1'b1;
+        end
+        if (accept_step) begin
+          commit_taken_q <= 1'b1;
+        end
+        unique case (state_now)
+          BLOCK_IDLE: begin
+            if (open_hit) begin
+              state_q <= BLOCK_BUSY;
+              busy_left_q <= heff_q - 1'b1;
+              hit_pileup_q <= 1'b0;
+              hit_overrange_q <= overrange_s18;
+              hit_stuck_q <= stuck_s18;
+            end
+          end
+          BLOCK_BUSY: begin
+            busy_left_q <= busy_left_q - 1'b1;
+            if (pileup_arrival) begin
+              hit_pileup_q <= 1'b1;
+            end
+            if (in_pick_range && overrange_s18) begin
+              hit_overrange_q <= 1'b1;
+            end
+            if (last_busy) begin
+              state_q <= BLOCK_IDLE;
+              leave_q <= LEAVE_DELAY;
+            end
+          end
+          BLOCK_SETTLE: begin
+            state_q <= BLOCK_SETTLE;
+            if (settle_entry) begin
+              baseline_phase_q <= 1'b0;
+              windows_q <= 1'b0;
+            end
+            if (!baseline_now) begin
+              fill_left_q <= fill_now - 1'b1;
+              if (fill_now == LENGTH_W'(1)) begin
+                baseline_phase_q <= 1'b1;
+                windows_q <= 1'b1;
+              end
+            end
+          end
+          default: begin
+          end
+        endcase
+      end else if (shaper_hitdet_base_update && (state_q == BLOCK_SETTLE) && baseline_phase_q) begin
+        state_q <= BLOCK_IDLE;
+      end
+
+      // Drain starts, after the state updates above
+      if (start_step_drain) begin
+        state_q <= BLOCK_DRAIN;
+        timer_q <= TIMER_W'(DRAIN_STEP_DELAY);
+        drain_timed_q <= 1'b0;
+        apply_done_q <= 1'b0;
+        commit_taken_q <= 1'b0;
+      end else if (start_timed_drain) begin
+        state_q <= BLOCK_DRAIN;
+        timer_q <= TIMER_W'(DRAIN_TIMED_DELAY);
+        drain_timed_q <= 1'b1;
+        apply_done_q <= 1'b0;
+        commit_taken_q <= 1'b0;
+      end
+    end
+  end
+
+  // Pick and search of a new hit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hitdet_shaper_pick_start <= 1'b0;
+      hitdet_cft_search_start <= 1'b0;
+      hitdet_cft_search_stop <= 1'b0;
+      hitdet_shaper_step <= 1'b0;
+      hitdet_shaper_clear <= 1'b0;
+      hitdet_shaper_window <= 1'b0;
+      hitdet_shaper_quiet <= 1'b0;
+    end else begin
+      hitdet_shaper_pick_start <= open_hit;
+      hitdet_cft_search_start <= open_hit;
+      hitdet_cft_search_stop <= abandon;
+      hitdet_shaper_step <= step;
+      hitdet_shaper_clear <= settle_entry;
+      hitdet_shaper_window <= windows_now;
+      hitdet_shaper_quiet <= quiet;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (open_hit) begin
+      hit_seq_q <= block_s18.seq;
+      hitdet_cft_search_seq <= block_s18.seq;
+      hitdet_shaper_pick_seq <= block_s18.seq + SEQ_W'(pick_offset_q);
+    end
+  end
+
+  // Hit record s1: capture the results of the hit that left
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_valid_q <= '0;
+    end else begin
+      final_valid_q <= {final_valid_q[FINAL_STAGES-1:1], leave_q == LEAVE_W'(1)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (leave_q == LEAVE_W'(1)) begin
+      for (int channel = 0; channel < int'(CHANNELS); channel++) begin
+        final_energy_q[channel] <= $signed(shaper_hitdet_energy[channel]);
+      end
+      final_found_q <= cft_hitdet_found;
+      final_fraction_q <= cft_hitdet_fraction;
+      final_ts_q <= cft_hitdet_ts;
+      final_qualified_q[1] <= cft_hitdet_over & ~hit_stuck_q;
+      final_flags_q[1] <= '{
+          reserved: 1'b0,
+          stuck: |hit_stuck_q,
+          overrange: hit_overrange_q,
+          pileup: hit_pileup_q
+      };
+    end
+  end
+
+  // s2 best of channels 0 and 1, and of 2 and 3, lower channel on a tie
+  always_ff @(posedge clk) begin
+    logic [CHANNELS-1:0] qualified;
+    qualified = final_qualified_q[1];
+    pair_low_valid_s2  <= qualified[0] || qualified[1];
+    pair_high_valid_s2 <= qualified[2] || qualified[3];
+    if (qualified[1] && (!qualified[0] || (final_energy_q[1] > final_energy_q[0]))) begin
+      pair_low_s2 <= 2'd1;
+      pair_low_energy_s2 <= final_energy_q[1];
+    end else begin
+      pair_low_s2 <= 2'd0;
+      pair_low_energy_s2 <= final_energy_q[0];
+    end
+    if (qualified[3] && (!qualified[2] || (final_energy_q[3] > final_energy_q[2]))) begin
+      pair_high_s2 <= 2'd3;
+      pair_high_energy_s2 <= final_energy_q[3];
+    end else begin
+      pair_high_s2 <= 2'd2;
+      pair_high_energy_s2 <= final_energy_q[2];
+    end
+    for (int channel = 0; channel < int'(CHANNELS); channel++) begin
+      final_energy_bits_q[2][channel] <= final_energy_q[channel];
+    end
+    final_qualified_q[2] <= final_qualified_q[1];
+    final_flags_q[2] <= final_flags_q[1];
+  end
+
+  // s3 timing channel
+  always_ff @(posedge clk) begin
+    timed_s3 <= pair_low_valid_s2 || pair_high_valid_s2;
+    if (pair_high_valid_s2 && (!pair_low_valid_s2 || (pair_high_energy_s2 > pair_low_energy_s2)))
+    begin
+      timing_channel_q[3] <= pair_high_s2;
+      timing_energy_s3 <= pair_high_energy_s2;
+    end else begin
+      timing_channel_q[3] <= pair_low_s2;
+      timing_energy_s3 <= pair_low_energy_s2;
+    end
+    final_energy_bits_q[3] <= final_energy_bits_q[2];
+    final_qualified_q[3] <= final_qualified_q[2];
+    final_flags_q[3] <= final_flags_q[2];
+  end
+
+  // s4 crossing of the timing channel, walk bin shift
+  always_ff @(posedge clk) begin
+    timed_s4 <= timed_s3;
+    found_s4 <= final_found_q[timing_channel_q[3]];
+    fraction_s4 <= final_fraction_q[timing_channel_q[3]];
+    ts_s4 <= final_ts_q[timing_channel_q[3]];
+    timing_energy_s4 <= timing_energy_s3;
+    shifted_s4 <= timing_energy_s3 >>> ctrl_lane_cfg.walk_shift;
+    timing_channel_q[4] <= timing_channel_q[3];
+    final_energy_bits_q[4] <= final_energy_bits_q[3];
+    final_qualified_q[4] <= final_qualified_q[3];
+    final_flags_q[4] <= final_flags_q[3];
+  end
+
+  // s5 walk entry and crossing time
+  always_comb begin
+    walk_bin_s4 = shifted_s4[4:0];
+    if (timing_energy_s4 <= 0) begin
+      walk_bin_s4 = '0;
+    end else if (shifted_s4 > E_W'(WALK_ENTRIES - 1)) begin
+      walk_bin_s4 = 5'(WALK_ENTRIES - 1);
+    end
+  end
+
+  assign hitdet_cft_walk_index = walk_bin_s4;
+
+  always_ff @(posedge clk) begin
+    drop_no_time_s5 <= !timed_s4 || !found_s4;
+    crossing_time_s5 <= {ts_s4, FRACTION_W'(0)} - TIME_W'(fraction_s4);
+    walk_s5 <= ctrl_lane_cfg.table_bypass ? '0 : $signed(cft_hitdet_walk);
+    timing_channel_q[5] <= timing_channel_q[4];
+    final_energy_bits_q[5] <= final_energy_bits_q[4];
+    final_qualified_q[5] <= final_qualified_q[4];
+    final_flags_q[5] <= final_flags_q[4];
+  end
+
+  // s6 hit record or drop. A rejected pile-up hit is counted once, as
+  // pile-up, even when it also has no time.
+  assign drop_reject  = final_flags_q[FINAL_STAGES].pileup && ctrl_lane_cfg.pileup_reject;
+  assign drop_no_time = !drop_reject && drop_no_time_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_build_hit_valid <= 1'b0;
+    end else begin
+      lane_build_hit_valid <= final_valid_q[FINAL_STAGES] && !drop_reject && !drop_no_time;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_valid_q[FINAL_STAGES]) begin
+      lane_build_hit.time_stamp <= crossing_time_s5 + TIME_W'(walk_s5);
+      for (int channel = 0; channel < int'(CHANNELS); channel++) begin
+        lane_build_hit.energy[channel] <=
+            ENERGY_CH_W'($signed(final_energy_bits_q[FINAL_STAGES][channel]));
+      end
+      lane_build_hit.timing_channel <= timing_channel_q[FINAL_STAGES];
+      lane_build_hit.qualified <= final_qualified_q[FINAL_STAGES];
+      lane_build_hit.flags <= final_flags_q[FINAL_STAGES];
+    end
+  end
+
+  // Events. A reject recount that meets a pile-up arrival waits one cycle.
+  assign pileup_step = step && pileup_arrival;
+  assign recount_due = (final_valid_q[FINAL_STAGES] && drop_reject) || recount_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_event_q <= 1'b0;
+      opened_event_q <= 1'b0;
+      pileup_event_q <= 1'b0;
+      drain_event_q <= 1'b0;
+      no_time_event_q <= 1'b0;
+      dead_event_q <= 1'b0;
+      recount_pending_q <= 1'b0;
+    end else begin
+      arrival_event_q <= run_arrival;
+      opened_event_q <= open_hit;
+      pileup_event_q <= pileup_step || recount_due;
+      recount_pending_q <= pileup_step && recount_due;
+      drain_event_q <= drain_arrival || abandon;
+      no_time_event_q <= final_valid_q[FINAL_STAGES] && drop_no_time;
+      dead_event_q <= dead_step || dead_tick;
+    end
+  end
+
+  assign hitdet_ctrl_arrival = arrival_event_q;
+  assign hitdet_ctrl_hit_opened = opened_event_q;
+  assign hitdet_ctrl_pileup = pileup_event_q;
+  assign hitdet_ctrl_drain_loss = drain_event_q;
+  assign hitdet_ctrl_no_time = no_time_event_q;
+  assign hitdet_ctrl_dead_time = dead_event_q;
+
+  // Status and handshake
+  assign lane_ctrl_state = state_q;
+  assign lane_ctrl_idle = (state_q != BLOCK_BUSY) && (leave_q == '0) && (final_valid_q == '0);
+  assign lane_ctrl_commit_ack = ack_q;
+  assign lane_ctrl_apply = apply_q;
+  assign hitdet_ingress_clear = clear_delay_q[2];
+
+  // Fields this module does not read
+  assign cfg_unused = ctrl_lane_cfg ^ lane_cfg_hold;
+  assign token_unused = token_s16 ^ block_s18;
+
+endmodule
