@@ -83,6 +83,9 @@ include dv/model/model.mk
 include dv/model/wavegen.mk
 MODEL_CHECKS := model-check wavegen-check
 SEEDS ?= 1 2 3
+
+# Failing tests kept in the suite, by top module name (see the README)
+KNOWN_FAILS ?=
 TEST_TIMEOUT ?= 1200
 
 $(foreach test,$(TESTS),$(eval TEST_DIR_$(notdir $(test)) := $(test)))
@@ -99,19 +102,26 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign 
   --timescale 1ns/1ps -j $(JOBS)
 SIM_RUN_FLAGS := +verilator+rand+reset+2
 
-# Prints one line per item and a count, and fails if any item failed.
+# Prints one line per item and a count, and fails if any item failed. Items
+# whose test is in KNOWN_FAILS still run and print, but are listed apart and
+# left out of the count, because the README lists them as known issues.
 # $(1) kind, $(2) items as stamp:label, $(3) closing line format
 define summarize
-  passed=0; failed=0; \
+  passed=0; failed=0; known=0; \
   for item in $(2); do \
-    stamp=$${item%%:*}; label=$${item#*:}; \
+    stamp=$${item%%:*}; label=$${item#*:}; test=$${label%%/*}; \
     if [ -f $$stamp ]; then \
       echo "PASS $(1) $$label"; passed=$$((passed + 1)); \
     else \
       log=$${stamp%.*}.log; [ -f $$log ] || log=$${stamp%/*}/build.log; \
-      echo "FAIL $(1) $$label (see $$log)"; failed=$$((failed + 1)); \
+      if [[ " $(KNOWN_FAILS) " == *" $$test "* ]]; then \
+        echo "KNOWN-FAIL $(1) $$label (see $$log)"; known=$$((known + 1)); \
+      else \
+        echo "FAIL $(1) $$label (see $$log)"; failed=$$((failed + 1)); \
+      fi; \
     fi; \
   done; \
+  [ $$known -eq 0 ] || echo "$(1): $$known known failures, listed in the README"; \
   printf "$(3)\n" $$passed $$failed | tee $(BUILD)/$(1).summary; \
   [ $$failed -eq 0 ]
 endef
