@@ -1,5 +1,5 @@
 Block builder and admission
-===========================
+---------------------------
 
 ``kgl_blockbuild`` turns the hits of all lanes into calibrated singles, one per
 cycle, and ``kgl_admit`` decides which of them enter the shared singles buffer
@@ -8,10 +8,10 @@ stalls its input. Both are fixed-latency pipelines in which every stage holds
 one add, one 16 x 16 multiply or one wide compare.
 
 Block builder
--------------
+^^^^^^^^^^^^^
 
 Intake
-^^^^^^
+~~~~~~
 
 Each lane feeds a two-entry ``kgl_skid``, and a ``kgl_rr_arb`` grants one
 block per cycle into the pipeline. A lane opens at most one hit every 96
@@ -21,7 +21,7 @@ at legal rates. A hit that meets a full skid buffer would be lost, and the
 bound checker flags it.
 
 Pipeline
-^^^^^^^^
+~~~~~~~~
 
 Stage ``sN`` below names the registers written at the end of that stage. The
 hit's block, time, flags and ``BYPASS`` bit travel alongside in a delay line.
@@ -85,7 +85,7 @@ produces exactly one record in one cycle, and the order of records within a
 block is the order of its hits. A hit with ``S <= 0`` reads no table.
 
 Latency and throughput
-^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~
 
 A hit that is granted at once leaves 22 cycles after its lane valid (one cycle
 in the skid buffer, 21 stages). Round-robin wait adds up to ``NUM_BLOCKS`` - 1
@@ -93,7 +93,7 @@ cycles, so the worst case is 53 cycles at 32 blocks, about 13 sample instants.
 The pipeline takes one hit per cycle.
 
 Tables
-^^^^^^
+~~~~~~
 
 Every block has its own position RAM and calibration RAM, both
 ``kgl_ram_1rw`` with no write mask. Position entry ``64*Y + X`` sits in word
@@ -135,7 +135,7 @@ table or for a block at or above ``NUM_BLOCKS`` complete at once with data 0
 and touch nothing.
 
 Status
-^^^^^^
+~~~~~~
 
 A per-block counter goes up with each lane hit and down when the hit leaves
 s21. ``build_ctrl_block_empty[b]`` is high while that counter is 0 and no hit
@@ -143,10 +143,10 @@ of block ``b`` arrives in the cycle, and ``build_ctrl_idle`` is the AND over
 all blocks.
 
 Admission
----------
+^^^^^^^^^
 
 Pipeline
-^^^^^^^^
+~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -176,7 +176,7 @@ single per cycle is taken from any mix of blocks, including one block in
 consecutive cycles.
 
 Token bucket
-^^^^^^^^^^^^
+~~~~~~~~~~~~
 
 The bucket update has to finish in one cycle so that two singles of one block
 can follow each other directly. We avoid a compare after the add by forming
@@ -196,7 +196,7 @@ singles belong to the same block. A full flag set at reset and by
 read when the bucket is used and not when it is cleared.
 
 Late rule
-^^^^^^^^^
+~~~~~~~~~
 
 A single is late when its sample count is below ``ctrl_admit_horizon`` in the
 decision cycle, which is also the cycle before it becomes visible to the
@@ -207,7 +207,7 @@ flight the horizon steps by at most one per cycle, which holds because a sync
 is accepted only when the chip is idle. The checker asserts it.
 
 Singles buffer
-^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~
 
 The singles are stored in a ``kgl_ram_1r1w`` of ``MERGE_DEPTH`` words of the
 99-bit ``kgl_single_t``. Each block's entries form a linked list through a
@@ -243,7 +243,7 @@ the counts at the start of the cycle, so a pop in the same cycle frees its
 entry for the next one.
 
 Events
-^^^^^^
+~~~~~~
 
 Every single gives one event, checked in this order:
 
@@ -266,7 +266,7 @@ only on the singles' times. ``admit_ctrl_idle`` is high when no single is in
 the pipeline and the buffer is empty.
 
 RAMs
-----
+^^^^
 
 .. list-table::
    :header-rows: 1
@@ -298,7 +298,7 @@ The link array is built from flops at every depth, even above 4,096 bits at
 data in the same cycle.
 
 Checkers
---------
+^^^^^^^^
 
 .. list-table::
    :header-rows: 1

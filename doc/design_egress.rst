@@ -1,5 +1,5 @@
 Egress
-======
+------
 
 ``kgl_egress`` turns coincidence records, singles-list entries, snapshots and
 frame marks into packets on the AXI4-Stream output. Each source waits in its
@@ -24,7 +24,7 @@ The unit is split into ``kgl_egress_coinc_queue`` (used twice),
 and the rotating search ``kgl_egress_pick``.
 
 Queues
-------
+^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -69,10 +69,10 @@ lowered when a scheduler commits to an entry, so the schedulers can look
 ahead without choosing one entry twice.
 
 Scheduling
-----------
+^^^^^^^^^^
 
 Class scheduler
-^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~
 
 The class scheduler makes at most one decision per cycle, while the issuer's
 two-entry decision queue has room. In order of precedence:
@@ -100,7 +100,7 @@ its class's packets costs one extra visit per missing quantum, and the link
 can then idle between packets.
 
 Singles-list blocks
-^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~
 
 The singles block scheduler visits the blocks in index order, skipping empty
 ones. Every single is two beats and the quantum ``8 * weight`` beats is even,
@@ -111,7 +111,7 @@ the class scheduler. Because a block queue holds 8 singles, a block can only
 use a weight above 2 while its queue is refilled during its own visit.
 
 Snapshot blocks
-^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~
 
 A lane shows only its oldest descriptor, and the descriptor is popped when
 the issuer reads the last word of the packet. A block whose packet has been
@@ -138,7 +138,7 @@ five that pass through the issuer, which is far above the largest share of
 the fair-sharing target.
 
 Packets and beats
------------------
+^^^^^^^^^^^^^^^^^
 
 The issuer loads the next decision in the cycle the current packet issues its
 last beat. A beat is issued when the beat buffer has a credit. Credits count
@@ -184,7 +184,7 @@ the read of the last word, and a new mark is not started before that pulse.
 ``ctrl_egress_frame_valid`` until the taken pulse.
 
 Beat budget
------------
+^^^^^^^^^^^
 
 At the 10 Gb/s payload rate the link takes 156.25 M beats/s, that is 25
 beats in every 72 cycles. Singles take 2 beats each, so the nominal 8 M
@@ -201,7 +201,7 @@ The egress itself is never the limit. The issuer sends one beat per cycle
 (450 M beats/s), and the schedulers decide one packet per cycle.
 
 Latencies
----------
+^^^^^^^^^
 
 Latencies are counted from the cycle in which an input is offered to the
 first cycle in which its header beat is valid on ``m_axis``, with an idle
@@ -228,7 +228,7 @@ output register one more. Singles and snapshots add two cycles for their
 block scheduler and its queue.
 
 Assertions
-----------
+^^^^^^^^^^
 
 ``kgl_egress_chk`` is bound to every instance by ``kgl_egress_bind``.
 
