@@ -50,7 +50,10 @@ UNIT_CONFIGS := \
   kgl_egress@NUM_BLOCKS=32 \
   kgl_lane@SAMPLE_WIDTH=12 \
   kgl_lane@SAMPLE_WIDTH=14 \
-  kgl_lane@SAMPLE_WIDTH=16
+  kgl_lane@SAMPLE_WIDTH=16 \
+  kgl_ctrl@NUM_BLOCKS=4 \
+  kgl_ctrl@NUM_BLOCKS=16 \
+  kgl_ctrl@NUM_BLOCKS=32
 
 LINT_TOPS ?= $(WRAPPER_CONFIGS) $(UNIT_CONFIGS)
 ELAB_TOPS ?= $(WRAPPER_CONFIGS) $(UNIT_CONFIGS)

@@ -698,9 +698,10 @@ Frames
 While ``CTRL.RUN`` is set and ``FRAME_PERIOD`` is not 0, a frame boundary
 occurs every ``FRAME_PERIOD`` sample instants, counted from the instant the
 run bit was set. The first boundary of a run carries frame number 0. Each
-boundary queues one frame mark. A boundary that comes while the previous mark
-is still waiting or being sent advances the frame number but queues no mark,
-so frame numbers in the stream can skip.
+boundary queues one frame mark. At most two marks are held, the one the
+egress is sending and one waiting behind it. A boundary that finds a mark
+waiting replaces that mark's number, time and counts, so frame numbers in the
+stream can skip while the link is stalled for longer than a frame.
 
 Snapshots
 ^^^^^^^^^

@@ -30,3 +30,12 @@ rtl/lane/kgl_shaper.sv
 rtl/lane/kgl_cft.sv
 rtl/lane/kgl_hitdet.sv
 rtl/lane/kgl_lane.sv
+// control
+rtl/ctrl/kgl_ctrl_apb.sv
+rtl/ctrl/kgl_ctrl_regs.sv
+rtl/ctrl/kgl_ctrl_block.sv
+rtl/ctrl/kgl_ctrl_time.sv
+rtl/ctrl/kgl_ctrl_event_bank.sv
+rtl/ctrl/kgl_ctrl_counters.sv
+rtl/ctrl/kgl_ctrl_frame.sv
+rtl/ctrl/kgl_ctrl.sv

@@ -1,0 +1,269 @@
+Control unit and top level
+--------------------------
+
+``kgl_ctrl`` holds every register of the chip, the time base and the event
+counters, and it runs the per-block commit sequence. It is an APB4 slave on
+``clk``. The settings it hands to the data path come from registers (the pair
+map and the coincidence policy through one gate), so the lanes and shared
+units never see the decode logic. ``kgl_top`` wires the
+lanes, the shared units and ``kgl_ctrl`` together behind one reset
+synchronizer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``kgl_ctrl``
+     - structural, plus the registered ``STATUS.IDLE`` and singles-list enables
+   * - ``kgl_ctrl_apb``
+     - APB4 protocol, address decode, error checks, read pipeline, table accesses
+   * - ``kgl_ctrl_regs``
+     - global registers, quanta, table address, pair map
+   * - ``kgl_ctrl_block``
+     - one block's shadow and active copies and its commit handshake
+   * - ``kgl_ctrl_time``
+     - time base, sync, merge horizon, frame timer and commit slots
+   * - ``kgl_ctrl_counters``
+     - every counter of the register map
+   * - ``kgl_ctrl_event_bank``
+     - counters of one block-indexed event source behind a shared incrementer
+   * - ``kgl_ctrl_frame``
+     - frame mark values for the egress
+
+APB slave
+^^^^^^^^^
+
+We capture the request in the setup cycle and then spend one cycle on decode
+and one on the check, so ``pready`` rises in the third cycle of the access
+phase. The read multiplexer is split the same way. In the decode cycle every
+register file reads the word at the captured offset (each block its own word,
+the global page one word) and we register all of them. In the check cycle the
+block index picks one of those words. A register read therefore samples its
+register in the first access cycle, which is why a counter read returns the
+value from before an increment in that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - State
+     - Work
+   * - setup
+     - ``ACCESS_IDLE``
+     - capture ``paddr``, ``pwrite``, ``pwdata``, ``pstrb``
+   * - access 1
+     - ``ACCESS_DECODE``
+     - decode page, block and word, read every register file, latch ``TIME_HI``
+   * - access 2
+     - ``ACCESS_CHECK``
+     - static errors, final read multiplexer, start of a table access
+   * - access 3
+     - ``ACCESS_DONE``
+     - ``pready``, ``pslverr``, and at the end of the cycle the write
+
+Most errors are known in the check cycle (unmapped or unaligned address,
+read-only register, partial strobes, an illegal coincidence delay and window,
+a table index out of range). A run-static write is decided in the completion
+cycle itself, on ``CTRL.RUN`` and ``STATUS.IDLE`` of that cycle, because the
+specification ties the outcome to the cycle the write completes. ``pslverr``
+is therefore a small gate on flop outputs rather than a flop.
+
+An access that is pending when reset ends has no setup cycle after reset. The
+slave treats the first cycle after reset as its setup cycle, so such an access
+completes in the fourth cycle after reset.
+
+Table accesses
+~~~~~~~~~~~~~~
+
+``TABLE_DATA`` to a walk table is an ordinary register access. The lanes keep
+their walk tables in flops and read them combinationally at
+``ctrl_lane_walk_index``, which is the index field of ``TABLE_ADDR``, so a read
+goes through the same decode pipeline. A write pulses
+``ctrl_lane_walk_write`` for its block in the completion cycle.
+
+Position and calibration entries go through the block builder's port. In the
+check cycle we raise ``ctrl_build_table_valid`` with the request and hold both
+until ``build_ctrl_table_done``, then complete the access in the next cycle.
+The read data is cut to the entry width (8 or 25 bits). The index steps after
+every table access that completes without an error.
+
+Registers and reconfiguration
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each block has a shadow copy, written by APB and returned by reads, and an
+active copy that drives the lane (``kgl_lane_cfg_t``), admission and egress
+(``kgl_block_share_cfg_t``) and the block builder (bypass). The coarse time
+offset is run-static and has a single copy. The active lane copy is clamped to
+the legal ranges when it is loaded, so a lane only ever sees ``m1``, ``m2``
+and ``L`` from 2 to 32, ``d`` from 1 to 8 and ``PRE + POST`` from 1 to 32.
+``PRE`` is cut to 32 first and then ``POST`` is cut so that the sum fits. If
+both are 0, ``POST`` becomes 1. For example, ``PRE = 40`` and ``POST = 10``
+reach the lane as 32 and 0.
+
+The commit handshake with a lane uses three signals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``ctrl_lane_commit``
+     - offer to a block with a pending commit, open for one instant from
+       every commit slot
+   * - ``lane_ctrl_commit_ack``
+     - the lane has taken the commit (it finishes a hit, then drains)
+   * - ``lane_ctrl_apply``
+     - end of drain, or a relock after a tag error
+
+A ``COMMIT`` write sets the block's pending bit. The offer stays up for four
+cycles because a lane looks at it only in the cycle its own instant steps, and
+that cycle can have any phase against the time base. The lane ignores an offer
+while it is in drain or settle, so the bit simply stays set and the offer is
+repeated at the next slot. The ack clears the pending bit and marks the commit
+as in progress. A ``COMMIT`` write in the same cycle as the ack wins, so that
+commit stays pending for a second apply. When the lane pulses
+``lane_ctrl_apply`` with a commit in progress, the clamped shadow is loaded
+into the active copy at the end of that cycle, and in the next cycle the new
+settings are visible together with a one-cycle ``ctrl_admit_block_clear``. An
+apply without a commit in progress (a relock) clears admission but copies
+nothing, because only a commit may move the shadow. ``COMMIT``,
+``STATUS`` bit 1 and ``BLK_STATUS`` bit 8 show a commit as pending from the
+write until its apply.
+
+Commit slots come from the time base, one cycle after a count step. At a
+frame boundary the slot is taken, and while ``CTRL.RUN`` is clear or
+``FRAME_PERIOD`` is 0 every count step is a slot. The offer drops as soon as
+the ack arrives.
+
+Quanta and the ``WEIGHT`` fields have their own active copies. They are loaded
+in the boundary cycle of a frame, and in every cycle while ``CTRL.RUN`` is
+clear. Run-static registers (coincidence settings, energy shift, pair map,
+coarse offsets) have no shadow. They can only change while the run bit is
+clear and the chip is idle. The pair map reaches ``kgl_coinc`` already folded,
+so entry ``[i][j]`` is set only when both ``PAIR_MAP_i`` bit ``j`` and
+``PAIR_MAP_j`` bit ``i`` are set. A stored policy of 3 is read back as written
+and reaches ``kgl_coinc`` as all pairs.
+
+``STATUS.IDLE`` is the registered AND of the idle outputs of every lane, the
+block builder, admission, the merge and the coincidence unit. It resets to 1.
+
+Time base and frames
+^^^^^^^^^^^^^^^^^^^^
+
+The phase counts every cycle and the count takes ``count + 1`` when the phase
+wraps. We compute ``count + 1`` one cycle ahead because the count only moves
+every fourth cycle. An accepted sync loads ``SYNC_VALUE`` and restarts the
+phase at 0 at the end of the cycle in which it arrives. The merge horizon
+``count - 256`` is registered and goes to both admission and the merge, so it
+lags the count by one cycle.
+
+The frame timer restarts when the run bit goes from 0 to 1. It counts count
+steps, and when ``FRAME_PERIOD`` of them have passed it raises the boundary
+for one cycle. That cycle shows the new count, which becomes the boundary time
+of the mark. The first boundary of a run carries frame number 0, and
+``FRAME_NUMBER`` shows the number of the last boundary.
+
+The egress reads a mark while it sends it. It takes the number and time with
+the header beats, reads the counter words with ``egress_ctrl_frame_read``
+(data one cycle later, word ``2b`` is ``{PILEUP, ACCEPTED}`` and word ``2b+1``
+is ``{DEAD_TIME, LOSS}``) and reports ``egress_ctrl_frame_taken`` after the
+last word. We therefore never change the mark that is shown. A boundary while
+a mark is shown fills a second slot, and later boundaries merge into that
+slot. When the shown mark is taken, the second slot becomes the shown mark.
+Each slot holds the four counters of every block, so a 16-block build keeps
+4,096 flops of frame values.
+
+Counters
+^^^^^^^^
+
+Every counter is a plain 32-bit register that wraps and is cleared only by
+reset. The lane counters see a strobe from every lane in every instant, so
+each of them has its own incrementer behind one register stage of the lane's
+events. Block builder drops, admission outcomes and singles-list drops arrive
+as at most one record per cycle with a block index. Each of these three
+sources has one shared incrementer. The record is registered, the addressed
+counter is read in the next cycle and written back incremented in the cycle
+after that. When two records for the same counter follow each other, the
+second takes the first one's sum straight from the adder, because the first
+has not reached its register yet. ``LOSS`` adds up to four events per cycle
+(drain loss, no time, a block builder drop and an admission drop) in its own
+adder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Counters
+     - Latency to the register
+   * - lane events
+     - ``PILEUP``, ``DRAIN_LOSS``, ``NO_TIME``, ``DEAD_TIME``, ``TAG_ERRORS``,
+       ``OVERRANGE``, ``STUCK_EVENTS``, ``SNAPSHOT_DROP``
+     - 2 cycles
+   * - block builder
+     - ``INVALID_ENERGY``, ``DISABLED_CRYSTAL``
+     - 3 cycles
+   * - admission
+     - ``ACCEPTED``, ``ADMISSION_DROP``, ``BUFFER_FULL_DROP``, ``LATE_DROP``
+     - 3 cycles
+   * - egress
+     - ``SINGLES_LIST_DROP``
+     - 3 cycles
+   * - all of the above
+     - ``LOSS``
+     - 2 cycles
+   * - coincidence unit and sync
+     - ``PROMPTS``, ``DELAYED``, ``KILLED_MULTIPLES``, ``WINDOW_OVERFLOWS``,
+       ``DELAY_LINE_DROPS``, ``SYNCS_IGNORED``
+     - 2 cycles
+
+Top level
+^^^^^^^^^
+
+``rst_n`` goes through ``kgl_reset_sync`` and every unit sees only the
+synchronized reset. The slave holds ``pready`` low in reset, the egress holds
+``m_axis_tvalid`` low and the lanes ignore their samples, so no port accepts a
+transfer while the logic behind it is in reset. ``apb_pprot`` is ignored.
+
+Checkers
+^^^^^^^^
+
+``kgl_ctrl_chk`` and ``kgl_top_chk`` are bound in ``kgl_ctrl_bind.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Properties
+   * - ``kgl_ctrl_chk``
+     - ``pready`` only in the access phase and in its third cycle (later only
+       for position and calibration accesses, and never past 64 cycles),
+       ``pslverr`` only with ``pready``, no ``pready`` in reset or in the first
+       cycle after it, count steps of one, sync loads, horizon, commit offers
+       only to pending blocks and withdrawn after the ack, active copies that change only after an apply
+       or a frame boundary, clamped windows, run-static settings that move
+       only while idle with the run bit clear, a legal coincidence delay, the
+       table request held until done, event kinds and blocks, frame marks
+       held until taken
+   * - ``kgl_top_chk``
+     - APB ``pready`` and ``pslverr`` rules, quiet ports in reset,
+       ``tvalid``, ``tdata`` and ``tlast`` held until ``tready``, ``tlast`` on
+       the beat given by the header length, legal header lengths, known
+       outputs after reset, an empty block builder at every commit apply
+
+Checks run
+^^^^^^^^^^
+
+``kgl_top`` passes ``verilator --lint-only -Wall`` in all 27 builds of
+``NUM_BLOCKS`` 4, 16 and 32, ``SAMPLE_WIDTH`` 12, 14 and 16 and
+``MERGE_DEPTH`` 64, 128 and 512, apart from a ``SYNCASYNCNET`` warning on the
+synchronizer flops of ``kgl_reset_sync``, which are by design both the source
+of the reset and a shift register. slang reads the top level with the
+checkers, and Yosys finds no latch and no problem in ``kgl_ctrl`` at 4 blocks.
+
+Reset values, every ``pslverr`` case, walk, position and calibration accesses,
+the commit sequence, frame marks, counters and sync were checked in simulation
+at 4, 16 and 32 blocks with the checkers bound, using a unit testbench that is
+not kept in the project. A short run of the whole chip at 4 blocks (register
+reads, one commit, frame marks at a period of 10 instants) passed with both
+checkers bound. The top-level tests have not been run against this unit yet.

@@ -1,0 +1,70 @@
+// Checker binds for kgl_ctrl and kgl_top
+
+bind kgl_ctrl kgl_ctrl_chk #(
+    .NUM_BLOCKS(NUM_BLOCKS)
+) u_kgl_ctrl_chk (
+    .clk                           (clk),
+    .rst_n                         (rst_n),
+    .apb_psel                      (apb_psel),
+    .apb_penable                   (apb_penable),
+    .apb_pwrite                    (apb_pwrite),
+    .apb_paddr                     (apb_paddr),
+    .apb_prdata                    (apb_prdata),
+    .apb_pready                    (apb_pready),
+    .apb_pslverr                   (apb_pslverr),
+    .regs_table_select             (regs_table_select),
+    .sync                          (sync),
+    .regs_run                      (regs_run),
+    .status_idle_q                 (status_idle_q),
+    .regs_sync_value               (regs_sync_value),
+    .time_count                    (time_count),
+    .ctrl_admit_horizon            (ctrl_admit_horizon),
+    .ctrl_merge_horizon            (ctrl_merge_horizon),
+    .time_egress_apply             (time_egress_apply),
+    .regs_blocks_commit_set        (regs_blocks_commit_set),
+    .ctrl_lane_commit              (ctrl_lane_commit),
+    .lane_ctrl_commit_ack          (lane_ctrl_commit_ack),
+    .lane_ctrl_apply               (lane_ctrl_apply),
+    .ctrl_admit_block_clear        (ctrl_admit_block_clear),
+    .ctrl_lane_cfg                 (ctrl_lane_cfg),
+    .ctrl_admit_share_cfg          (ctrl_admit_share_cfg),
+    .ctrl_egress_quantum           (ctrl_egress_quantum),
+    .ctrl_coinc_cfg                (ctrl_coinc_cfg),
+    .ctrl_coinc_pair_map           (ctrl_coinc_pair_map),
+    .ctrl_build_coarse_offset      (ctrl_build_coarse_offset),
+    .ctrl_build_energy_shift       (ctrl_build_energy_shift),
+    .ctrl_build_table_valid        (ctrl_build_table_valid),
+    .ctrl_build_table_req          (ctrl_build_table_req),
+    .build_ctrl_table_done         (build_ctrl_table_done),
+    .build_ctrl_event              (build_ctrl_event),
+    .admit_ctrl_event              (admit_ctrl_event),
+    .egress_ctrl_singles_drop      (egress_ctrl_singles_drop),
+    .egress_ctrl_singles_drop_block(egress_ctrl_singles_drop_block),
+    .ctrl_egress_frame_valid       (ctrl_egress_frame_valid),
+    .ctrl_egress_frame_number      (ctrl_egress_frame_number),
+    .ctrl_egress_frame_time        (ctrl_egress_frame_time),
+    .egress_ctrl_frame_taken       (egress_ctrl_frame_taken)
+);
+
+bind kgl_top kgl_top_chk #(
+    .NUM_BLOCKS(NUM_BLOCKS)
+) u_kgl_top_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .rst_sync_n            (rst_sync_n),
+    .apb_psel              (apb_psel),
+    .apb_penable           (apb_penable),
+    .apb_pwrite            (apb_pwrite),
+    .apb_paddr             (apb_paddr),
+    .apb_pwdata            (apb_pwdata),
+    .apb_prdata            (apb_prdata),
+    .apb_pready            (apb_pready),
+    .apb_pslverr           (apb_pslverr),
+    .m_axis_tdata          (m_axis_tdata),
+    .m_axis_tvalid         (m_axis_tvalid),
+    .m_axis_tlast          (m_axis_tlast),
+    .m_axis_tready         (m_axis_tready),
+    .lane_ctrl_commit_ack  (lane_ctrl_commit_ack),
+    .lane_ctrl_apply       (lane_ctrl_apply),
+    .build_ctrl_block_empty(build_ctrl_block_empty)
+);

@@ -1,0 +1,372 @@
+// APB4 slave of the register map.
+// The request is captured in the setup cycle, decoded and read from every
+// register file in the next, then checked and narrowed to one word, so pready
+// rises in the third access cycle. Writes take effect at the end of that
+// cycle. Position and calibration accesses wait for the block builder's port.
+module kgl_ctrl_apb
+  import kgl_pkg::*;
+#(
+    parameter int unsigned NUM_BLOCKS = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input logic apb_psel,
+    input logic apb_penable,
+    input logic apb_pwrite,
+    input logic [15:0] apb_paddr,
+    input logic [31:0] apb_pwdata,
+    input logic [3:0] apb_pstrb,
+    output logic [31:0] apb_prdata,
+    output logic apb_pready,
+    output logic apb_pslverr,
+
+    // Request to the register files, held from the decode cycle to completion
+    output logic [6:0] apb_regs_word,
+    output logic [31:0] apb_regs_wdata,
+    output logic apb_regs_write,
+    output logic apb_regs_time_read,
+    output logic apb_regs_table_step,
+    output logic [5:0] apb_blocks_word,
+    output logic [BLOCK_W-1:0] apb_blocks_index,
+    output logic apb_blocks_write,
+    input logic [31:0] regs_apb_data,
+    input logic [NUM_BLOCKS-1:0][31:0] blocks_apb_data,
+
+    // State that decides errors
+    input logic regs_apb_run,
+    input logic status_apb_idle,
+    input logic [COINC_WINDOW_W-1:0] regs_apb_coinc_window,
+    input logic [COINC_DELAY_W-1:0] regs_apb_coinc_delay,
+    input kgl_table_e regs_apb_table_select,
+    input logic [BLOCK_W-1:0] regs_apb_table_block,
+    input logic [TABLE_INDEX_W-1:0] regs_apb_table_index,
+
+    // Walk tables in the lanes
+    output logic [NUM_BLOCKS-1:0] ctrl_lane_walk_write,
+    output logic [4:0] ctrl_lane_walk_index,
+    output logic [WALK_W-1:0] ctrl_lane_walk_data,
+
+    // Position and calibration tables in the block builder
+    output logic ctrl_build_table_valid,
+    output kgl_table_req_t ctrl_build_table_req,
+    input logic build_ctrl_table_done,
+    input logic [31:0] build_ctrl_table_data
+);
+
+  typedef enum logic [2:0] {
+    ACCESS_IDLE   = 3'd0,
+    ACCESS_DECODE = 3'd1,
+    ACCESS_CHECK  = 3'd2,
+    ACCESS_TABLE  = 3'd3,
+    ACCESS_DONE   = 3'd4
+  } access_state_e;
+
+  // Global words, offset / 4
+  localparam logic [6:0] WORD_TIME_LO = 7'd6;
+  localparam logic [6:0] WORD_COINC_WINDOW = 7'd12;
+  localparam logic [6:0] WORD_COINC_DELAY = 7'd13;
+  localparam logic [6:0] WORD_TABLE_DATA = 7'd25;
+  localparam logic [6:0] WORD_PAIR_MAP = 7'd32;
+  localparam logic [6:0] WORD_COUNTERS = 7'd64;
+  localparam logic [6:0] GLOBAL_COUNTERS = 7'd6;
+
+  // Block words, offset / 4
+  localparam logic [5:0] WORD_COARSE_OFFSET = 6'd9;
+  localparam logic [5:0] WORD_BLK_STATUS = 6'd28;
+  localparam logic [5:0] WORD_BLOCK_COUNTERS = 6'd32;
+  localparam logic [5:0] BLOCK_COUNTERS = 6'd16;
+
+  // Table sizes
+  localparam int unsigned WALK_ENTRIES_LOG = 5;
+  localparam int unsigned CALIBRATION_ENTRIES_LOG = 8;
+  localparam int unsigned CALIBRATION_W = 25;
+  localparam int unsigned DELAY_MAX = COINC_DELAY_MAX;
+
+  // Mapped, read-only and run-static words of the global page
+  function automatic logic global_mapped(input logic [6:0] word);
+    if (word >= WORD_COUNTERS) begin
+      return word < WORD_COUNTERS + GLOBAL_COUNTERS;
+    end else if (word >= WORD_PAIR_MAP) begin
+      return 32'(word - WORD_PAIR_MAP) < NUM_BLOCKS;
+    end
+    unique case (word)
+      7'd11, 7'd18, 7'd19, 7'd26, 7'd27, 7'd28, 7'd29, 7'd30, 7'd31: return 1'b0;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic logic global_read_only(input logic [6:0] word);
+    if (word >= WORD_COUNTERS) begin
+      return 1'b1;
+    end
+    unique case (word)
+      7'd0, 7'd1, 7'd3, 7'd6, 7'd7, 7'd9: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic global_run_static(input logic [6:0] word);
+    return (word >= WORD_COINC_WINDOW && word <= 7'd16) ||
+        (word >= WORD_PAIR_MAP && word < WORD_COUNTERS);
+  endfunction
+
+  access_state_e state_q;
+  logic write_q;
+  logic [15:0] address_q;
+  logic [31:0] wdata_q;
+  logic [3:0] strobe_q;
+
+  // Decode of the captured address
+  logic aligned;
+  logic global_page;
+  logic block_page;
+  logic [BLOCK_W-1:0] block_index;
+  logic [6:0] global_word;
+  logic [5:0] block_word;
+  logic mapped;
+  logic read_only;
+  logic run_static;
+
+  logic global_s2_q;
+  logic mapped_s2_q;
+  logic read_only_s2_q;
+  logic run_static_s2_q;
+  logic table_data_s2_q;
+  logic [31:0] global_data_s2_q;
+  logic [NUM_BLOCKS-1:0][31:0] block_data_s2_q;
+
+  // Checks
+  logic coinc_bad;
+  logic table_bad;
+  logic static_error;
+  logic table_port;
+  logic [31:0] read_data;
+  logic [31:0] table_data_masked;
+
+  logic error_q;
+  logic run_static_write_q;
+  logic table_data_q;
+  logic pready_q;
+  logic [31:0] prdata_q;
+  logic table_valid_q;
+  kgl_table_req_t table_req_q;
+
+  logic slave_error;
+  logic commit;
+  logic penable_unused;
+  logic [31-CALIBRATION_W:0] table_data_unused;
+
+  // The access is tracked from the setup cycle, so penable adds nothing
+  assign penable_unused = apb_penable;
+  assign table_data_unused = build_ctrl_table_data[31:CALIBRATION_W];
+
+  assign aligned = address_q[1:0] == 2'b00;
+  assign global_page = address_q[15:12] == 4'h0;
+  assign block_page = address_q[15:14] == 2'b00 &&
+      (address_q[13:12] == 2'b01 || address_q[13:12] == 2'b10);
+  assign block_index = {address_q[13], address_q[11:8]};
+  assign global_word = address_q[8:2];
+  assign block_word = address_q[7:2];
+
+  always_comb begin
+    mapped = 1'b0;
+    read_only = 1'b0;
+    run_static = 1'b0;
+    if (global_page) begin
+      mapped = address_q[11:9] == 3'd0 && global_mapped(global_word);
+      read_only = global_read_only(global_word);
+      run_static = global_run_static(global_word);
+    end else if (block_page) begin
+      mapped = 32'(block_index) < NUM_BLOCKS &&
+          (block_word <= WORD_BLK_STATUS ||
+           (block_word >= WORD_BLOCK_COUNTERS &&
+            block_word < WORD_BLOCK_COUNTERS + BLOCK_COUNTERS));
+      read_only = block_word >= WORD_BLK_STATUS;
+      run_static = block_word == WORD_COARSE_OFFSET;
+    end
+  end
+
+  // Access sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ACCESS_IDLE;
+    end else begin
+      unique case (state_q)
+        ACCESS_IDLE: begin
+          if (apb_psel) begin
+            state_q <= ACCESS_DECODE;
+          end
+        end
+        ACCESS_DECODE: state_q <= ACCESS_CHECK;
+        ACCESS_CHECK: state_q <= table_port ? ACCESS_TABLE : ACCESS_DONE;
+        ACCESS_TABLE: begin
+          if (build_ctrl_table_done) begin
+            state_q <= ACCESS_DONE;
+          end
+        end
+        ACCESS_DONE: state_q <= ACCESS_IDLE;
+        default: state_q <= ACCESS_IDLE;
+      endcase
+    end
+  end
+
+  // Request capture in the setup cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q   <= 1'b0;
+      address_q <= '0;
+      wdata_q   <= '0;
+      strobe_q  <= '0;
+    end else if (state_q == ACCESS_IDLE && apb_psel) begin
+      write_q   <= apb_pwrite;
+      address_q <= apb_paddr;
+      wdata_q   <= apb_pwdata;
+      strobe_q  <= apb_pstrb;
+    end
+  end
+
+  // Decode and first read stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      global_s2_q <= 1'b0;
+      mapped_s2_q <= 1'b0;
+      read_only_s2_q <= 1'b0;
+      run_static_s2_q <= 1'b0;
+      table_data_s2_q <= 1'b0;
+      global_data_s2_q <= '0;
+      block_data_s2_q <= '0;
+    end else if (state_q == ACCESS_DECODE) begin
+      global_s2_q <= global_page;
+      mapped_s2_q <= mapped && aligned;
+      read_only_s2_q <= read_only;
+      run_static_s2_q <= run_static;
+      table_data_s2_q <= global_page && global_word == WORD_TABLE_DATA;
+      global_data_s2_q <= regs_apb_data;
+      block_data_s2_q <= blocks_apb_data;
+    end
+  end
+
+  // Checks on the values standing when the access is checked
+  always_comb begin
+    coinc_bad = 1'b0;
+    if (global_s2_q && write_q && global_word == WORD_COINC_DELAY) begin
+      coinc_bad = wdata_q[10:0] == '0 || 32'(wdata_q[10:0]) > DELAY_MAX ||
+          {wdata_q[10:0], 6'd0} <= 17'({regs_apb_coinc_window, 1'b0});
+    end else if (global_s2_q && write_q && global_word == WORD_COINC_WINDOW) begin
+      coinc_bad = {regs_apb_coinc_delay, 6'd0} <= 17'({wdata_q[7:0], 1'b0});
+    end
+  end
+
+  always_comb begin
+    table_bad = 32'(regs_apb_table_block) >= NUM_BLOCKS;
+    unique case (regs_apb_table_select)
+      TABLE_WALK: begin
+        table_bad = table_bad || regs_apb_table_index >= TABLE_INDEX_W'(1 << WALK_ENTRIES_LOG);
+      end
+      TABLE_POSITION: ;
+      TABLE_CALIBRATION: begin
+        table_bad = table_bad ||
+            regs_apb_table_index >= TABLE_INDEX_W'(1 << CALIBRATION_ENTRIES_LOG);
+      end
+      default: table_bad = 1'b1;
+    endcase
+  end
+
+  assign static_error = !mapped_s2_q || (write_q && (read_only_s2_q || strobe_q != 4'hF)) ||
+      coinc_bad || (table_data_s2_q && table_bad);
+  assign table_port = table_data_s2_q && !static_error && regs_apb_table_select != TABLE_WALK;
+
+  always_comb begin
+    read_data = global_data_s2_q;
+    if (!global_s2_q) begin
+      read_data = '0;
+      for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+        if (block_index == BLOCK_W'(block)) begin
+          read_data = block_data_s2_q[block];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_q <= 1'b0;
+      run_static_write_q <= 1'b0;
+      table_data_q <= 1'b0;
+    end else if (state_q == ACCESS_CHECK) begin
+      error_q <= static_error;
+      run_static_write_q <= write_q && run_static_s2_q;
+      table_data_q <= table_data_s2_q;
+    end
+  end
+
+  // Table port, held until the block builder is done
+  assign table_data_masked = regs_apb_table_select == TABLE_CALIBRATION ?
+      {7'd0, build_ctrl_table_data[CALIBRATION_W-1:0]} :
+      {24'd0, build_ctrl_table_data[CRYSTAL_W-1:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_valid_q <= 1'b0;
+      table_req_q   <= '0;
+    end else if (state_q == ACCESS_CHECK && table_port) begin
+      table_valid_q <= 1'b1;
+      table_req_q <= '{
+          write: write_q,
+          table_select: regs_apb_table_select,
+          block: regs_apb_table_block,
+          index: regs_apb_table_index,
+          data: wdata_q
+      };
+    end else if (build_ctrl_table_done) begin
+      table_valid_q <= 1'b0;
+    end
+  end
+
+  // Completion
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q <= 1'b0;
+      prdata_q <= '0;
+    end else begin
+      pready_q <= (state_q == ACCESS_CHECK && !table_port) ||
+          (state_q == ACCESS_TABLE && build_ctrl_table_done);
+      if (state_q == ACCESS_CHECK) begin
+        prdata_q <= (write_q || static_error) ? '0 : read_data;
+      end else if (state_q == ACCESS_TABLE && build_ctrl_table_done) begin
+        prdata_q <= write_q ? '0 : table_data_masked;
+      end
+    end
+  end
+
+  // Run-static writes are decided on the run bit and idle status of this cycle
+  assign slave_error = error_q || (run_static_write_q && (regs_apb_run || !status_apb_idle));
+  assign commit = pready_q && !slave_error;
+
+  assign apb_pready = pready_q;
+  assign apb_pslverr = pready_q && slave_error;
+  assign apb_prdata = prdata_q;
+
+  assign apb_regs_word = global_word;
+  assign apb_regs_wdata = wdata_q;
+  assign apb_regs_write = commit && write_q && global_s2_q;
+  assign apb_regs_time_read = state_q == ACCESS_DECODE && !write_q && global_page && aligned &&
+      address_q[11:9] == 3'd0 && global_word == WORD_TIME_LO;
+  assign apb_regs_table_step = commit && table_data_q;
+  assign apb_blocks_word = block_word;
+  assign apb_blocks_index = block_index;
+  assign apb_blocks_write = commit && write_q && !global_s2_q;
+
+  for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_walk
+    assign ctrl_lane_walk_write[block] = commit && write_q && table_data_q &&
+        regs_apb_table_select == TABLE_WALK && regs_apb_table_block == BLOCK_W'(block);
+  end
+  assign ctrl_lane_walk_index = regs_apb_table_index[4:0];
+  assign ctrl_lane_walk_data = wdata_q[WALK_W-1:0];
+
+  assign ctrl_build_table_valid = table_valid_q;
+  assign ctrl_build_table_req = table_req_q;
+
+endmodule

@@ -1,0 +1,152 @@
+// Time base, sync, merge horizon and frame timer.
+// The phase steps every cycle and the 48-bit count steps when it wraps. A sync
+// loads the count only while the run bit is clear and the chip is idle. Frame
+// boundaries and commit slots are flagged in the cycle after a count step.
+module kgl_ctrl_time
+  import kgl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic sync,
+    input logic regs_time_run,
+    input logic status_time_idle,
+    input kgl_count_t regs_time_sync_value,
+    input logic [31:0] regs_time_frame_period,
+
+    output kgl_count_t time_count,
+    output kgl_count_t time_horizon,
+    output logic time_sync_ignored,
+    output logic time_frame_boundary,
+    output kgl_count_t time_frame_count,
+    output logic [31:0] time_frame_number,
+    output logic time_commit_window,
+    output logic time_egress_apply
+);
+
+  logic [1:0] phase_q;
+  kgl_count_t count_q;
+  kgl_count_t count_step_q;
+  kgl_count_t horizon_q;
+  logic sync_accept;
+  logic instant_end;
+
+  logic run_prev_q;
+  logic run_start;
+  logic [31:0] timer_q;
+  logic [31:0] period_last_q;
+  logic period_zero_q;
+  logic boundary_due;
+  logic boundary_q;
+  logic step_q;
+  logic commit_slot;
+  logic [2:0] window_left_q;
+  logic [31:0] next_number_q;
+  logic [31:0] frame_number_q;
+
+  assign sync_accept = sync && !regs_time_run && status_time_idle;
+  assign instant_end = phase_q == 2'd3;
+
+  // Phase and count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+      count_q <= '0;
+    end else if (sync_accept) begin
+      phase_q <= '0;
+      count_q <= regs_time_sync_value;
+    end else begin
+      phase_q <= phase_q + 2'd1;
+      if (instant_end) begin
+        count_q <= count_step_q;
+      end
+    end
+  end
+
+  // The next count is ready long before the phase wraps, even after a sync
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_step_q <= '0;
+      horizon_q <= '0;
+    end else begin
+      count_step_q <= count_q + 1'b1;
+      horizon_q <= count_q - SAMPLE_COUNT_W'(MERGE_BOUND);
+    end
+  end
+
+  // Frame timer
+  assign run_start = regs_time_run && !run_prev_q;
+  assign boundary_due = !period_zero_q && (timer_q >= period_last_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_prev_q <= 1'b0;
+      period_last_q <= '0;
+      period_zero_q <= 1'b1;
+    end else begin
+      run_prev_q <= regs_time_run;
+      period_last_q <= regs_time_frame_period - 32'd1;
+      period_zero_q <= regs_time_frame_period == '0;
+    end
+  end
+
+  // The first boundary of a run carries frame number 0
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timer_q <= '0;
+      next_number_q <= '0;
+      frame_number_q <= '0;
+      boundary_q <= 1'b0;
+    end else begin
+      boundary_q <= 1'b0;
+      if (run_start) begin
+        timer_q <= '0;
+        next_number_q <= '0;
+        frame_number_q <= '0;
+      end else if (regs_time_run && instant_end) begin
+        if (boundary_due) begin
+          timer_q <= '0;
+          next_number_q <= next_number_q + 32'd1;
+          frame_number_q <= next_number_q;
+          boundary_q <= 1'b1;
+        end else begin
+          timer_q <= timer_q + 32'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= 1'b0;
+    end else begin
+      step_q <= instant_end && !sync_accept;
+    end
+  end
+
+  assign time_count = count_q;
+  assign time_horizon = horizon_q;
+  assign time_sync_ignored = sync && !sync_accept;
+  assign time_frame_boundary = boundary_q;
+  assign time_frame_count = count_q;
+  assign time_frame_number = frame_number_q;
+
+  // Commits start at a boundary, or at every count step without frames. The
+  // offer stays open for one instant because each lane looks at it only in
+  // its own step cycle, whose phase against the time base is arbitrary.
+  assign commit_slot = step_q && (boundary_q || !regs_time_run || period_zero_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_left_q <= '0;
+    end else if (commit_slot) begin
+      window_left_q <= 3'(INSTANT_CYCLES - 1);
+    end else if (window_left_q != '0) begin
+      window_left_q <= window_left_q - 3'd1;
+    end
+  end
+
+  assign time_commit_window = commit_slot || window_left_q != '0;
+  assign time_egress_apply  = boundary_q || !regs_time_run;
+
+endmodule

@@ -1,0 +1,498 @@
+/* Kinglet-DAQ registers and output packets */
+#ifndef KGL_REGS_H
+#define KGL_REGS_H
+
+#include <stdint.h>
+
+/* Build parameters */
+#define KGL_DEFAULT_NUM_BLOCKS 16u
+#define KGL_DEFAULT_SAMPLE_WIDTH 14u
+#define KGL_DEFAULT_MERGE_DEPTH 128u
+#define KGL_MAX_BLOCKS 32u
+#define KGL_CHANNELS 4u
+
+/* Time */
+#define KGL_SAMPLE_COUNT_BITS 48u
+#define KGL_FRACTION_BITS 6u
+#define KGL_TIME_BITS 54u
+#define KGL_SAMPLE_COUNT_MASK 0x0000FFFFFFFFFFFFull
+#define KGL_TIME_MASK 0x003FFFFFFFFFFFFFull
+#define KGL_MERGE_BOUND 256u
+#define KGL_DRAIN_INSTANTS 32u
+#define KGL_HOLDOFF_MIN 24u
+#define KGL_HOLDOFF_MAX 192u
+
+/* Global registers */
+#define KGL_REG_ID 0x000u
+#define KGL_REG_BUILD 0x004u
+#define KGL_REG_CTRL 0x008u
+#define KGL_REG_STATUS 0x00Cu
+#define KGL_REG_SYNC_VALUE_LO 0x010u
+#define KGL_REG_SYNC_VALUE_HI 0x014u
+#define KGL_REG_TIME_LO 0x018u
+#define KGL_REG_TIME_HI 0x01Cu
+#define KGL_REG_FRAME_PERIOD 0x020u
+#define KGL_REG_FRAME_NUMBER 0x024u
+#define KGL_REG_COMMIT 0x028u
+#define KGL_REG_COINC_WINDOW 0x030u
+#define KGL_REG_COINC_DELAY 0x034u
+#define KGL_REG_COINC_POLICY 0x038u
+#define KGL_REG_ENERGY_WINDOW 0x03Cu
+#define KGL_REG_ENERGY_SHIFT 0x040u
+#define KGL_REG_HIGH_WATER 0x044u
+#define KGL_REG_QUANTUM_PROMPT 0x050u
+#define KGL_REG_QUANTUM_DELAYED 0x054u
+#define KGL_REG_QUANTUM_SINGLES 0x058u
+#define KGL_REG_QUANTUM_SNAPSHOT 0x05Cu
+#define KGL_REG_TABLE_ADDR 0x060u
+#define KGL_REG_TABLE_DATA 0x064u
+#define KGL_REG_PAIR_MAP_BASE 0x080u
+#define KGL_REG_PAIR_MAP(i) (KGL_REG_PAIR_MAP_BASE + 4u * (uint32_t)(i))
+#define KGL_REG_PROMPTS 0x100u
+#define KGL_REG_DELAYED 0x104u
+#define KGL_REG_KILLED_MULTIPLES 0x108u
+#define KGL_REG_WINDOW_OVERFLOWS 0x10Cu
+#define KGL_REG_DELAY_LINE_DROPS 0x110u
+#define KGL_REG_SYNCS_IGNORED 0x114u
+
+/* Global reset values */
+#define KGL_ID_VALUE 0x4B474C01u
+#define KGL_CTRL_RESET 0x00000000u
+#define KGL_STATUS_RESET 0x00000001u
+#define KGL_SYNC_VALUE_LO_RESET 0x00000000u
+#define KGL_SYNC_VALUE_HI_RESET 0x00000000u
+#define KGL_TIME_LO_RESET 0x00000000u
+#define KGL_TIME_HI_RESET 0x00000000u
+#define KGL_FRAME_PERIOD_RESET 0x00000000u
+#define KGL_FRAME_NUMBER_RESET 0x00000000u
+#define KGL_COMMIT_RESET 0x00000000u
+#define KGL_COINC_WINDOW_RESET 32u
+#define KGL_COINC_DELAY_RESET 256u
+#define KGL_COINC_POLICY_RESET 0x00000030u
+#define KGL_ENERGY_WINDOW_RESET 0xFFFF0000u
+#define KGL_ENERGY_SHIFT_RESET 0x00000000u
+#define KGL_HIGH_WATER_RESET 48u
+#define KGL_QUANTUM_PROMPT_RESET 96u
+#define KGL_QUANTUM_DELAYED_RESET 96u
+#define KGL_QUANTUM_SINGLES_RESET 64u
+#define KGL_QUANTUM_SNAPSHOT_RESET 64u
+#define KGL_TABLE_ADDR_RESET 0x00000000u
+#define KGL_PAIR_MAP_RESET 0xFFFFFFFFu
+
+/* BUILD */
+#define KGL_BUILD_NUM_BLOCKS_SHIFT 0u
+#define KGL_BUILD_NUM_BLOCKS_MASK 0x0000003Fu
+#define KGL_BUILD_SAMPLE_WIDTH_SHIFT 8u
+#define KGL_BUILD_SAMPLE_WIDTH_MASK 0x00001F00u
+#define KGL_BUILD_MERGE_DEPTH_SHIFT 16u
+#define KGL_BUILD_MERGE_DEPTH_MASK 0x03FF0000u
+
+/* CTRL */
+#define KGL_CTRL_RUN_SHIFT 0u
+#define KGL_CTRL_RUN_MASK 0x00000001u
+#define KGL_CTRL_SINGLES_SHIFT 1u
+#define KGL_CTRL_SINGLES_MASK 0x00000002u
+#define KGL_CTRL_SNAPSHOT_SHIFT 2u
+#define KGL_CTRL_SNAPSHOT_MASK 0x00000004u
+
+/* STATUS */
+#define KGL_STATUS_IDLE_SHIFT 0u
+#define KGL_STATUS_IDLE_MASK 0x00000001u
+#define KGL_STATUS_COMMIT_PENDING_SHIFT 1u
+#define KGL_STATUS_COMMIT_PENDING_MASK 0x00000002u
+
+/* SYNC_VALUE and TIME */
+#define KGL_SYNC_VALUE_HI_SHIFT 0u
+#define KGL_SYNC_VALUE_HI_MASK 0x0000FFFFu
+#define KGL_TIME_HI_SHIFT 0u
+#define KGL_TIME_HI_MASK 0x0000FFFFu
+
+/* Coincidence settings */
+#define KGL_COINC_WINDOW_SHIFT 0u
+#define KGL_COINC_WINDOW_MASK 0x000000FFu
+#define KGL_COINC_DELAY_SHIFT 0u
+#define KGL_COINC_DELAY_MASK 0x000007FFu
+#define KGL_COINC_DELAY_MAX 1024u
+#define KGL_COINC_POLICY_POLICY_SHIFT 0u
+#define KGL_COINC_POLICY_POLICY_MASK 0x00000003u
+#define KGL_COINC_POLICY_PROMPT_SHIFT 4u
+#define KGL_COINC_POLICY_PROMPT_MASK 0x00000010u
+#define KGL_COINC_POLICY_DELAYED_SHIFT 5u
+#define KGL_COINC_POLICY_DELAYED_MASK 0x00000020u
+#define KGL_POLICY_ALL_PAIRS 0u
+#define KGL_POLICY_KILL_ALL 1u
+#define KGL_POLICY_HIGHEST 2u
+#define KGL_ENERGY_LOW_SHIFT 0u
+#define KGL_ENERGY_LOW_MASK 0x0000FFFFu
+#define KGL_ENERGY_HIGH_SHIFT 16u
+#define KGL_ENERGY_HIGH_MASK 0xFFFF0000u
+#define KGL_ENERGY_SHIFT_SHIFT 0u
+#define KGL_ENERGY_SHIFT_MASK 0x0000000Fu
+#define KGL_HIGH_WATER_SHIFT 0u
+#define KGL_HIGH_WATER_MASK 0x0000007Fu
+#define KGL_QUANTUM_SHIFT 0u
+#define KGL_QUANTUM_MASK 0x0000FFFFu
+
+/* TABLE_ADDR */
+#define KGL_TABLE_ADDR_INDEX_SHIFT 0u
+#define KGL_TABLE_ADDR_INDEX_MASK 0x00000FFFu
+#define KGL_TABLE_ADDR_BLOCK_SHIFT 16u
+#define KGL_TABLE_ADDR_BLOCK_MASK 0x001F0000u
+#define KGL_TABLE_ADDR_TABLE_SHIFT 24u
+#define KGL_TABLE_ADDR_TABLE_MASK 0x03000000u
+
+/* Tables */
+#define KGL_TABLE_WALK 0u
+#define KGL_TABLE_POSITION 1u
+#define KGL_TABLE_CALIBRATION 2u
+#define KGL_WALK_ENTRIES 32u
+#define KGL_WALK_MASK 0x000000FFu
+#define KGL_POSITION_ENTRIES 4096u
+#define KGL_POSITION_MASK 0x000000FFu
+#define KGL_CALIBRATION_ENTRIES 256u
+#define KGL_CALIBRATION_MASK 0x01FFFFFFu
+#define KGL_CALIBRATION_GAIN_SHIFT 0u
+#define KGL_CALIBRATION_GAIN_MASK 0x0000FFFFu
+#define KGL_CALIBRATION_OFFSET_SHIFT 16u
+#define KGL_CALIBRATION_OFFSET_MASK 0x00FF0000u
+#define KGL_CALIBRATION_ENABLE_SHIFT 24u
+#define KGL_CALIBRATION_ENABLE_MASK 0x01000000u
+#define KGL_GAIN_ONE 16384u
+
+/* Per-block registers */
+#define KGL_BLOCK_BASE(b) (0x1000u + 0x100u * (uint32_t)(b))
+#define KGL_BLOCK_SPAN 0x100u
+#define KGL_BLK_CTRL 0x00u
+#define KGL_BLK_WINDOWS 0x04u
+#define KGL_BLK_CFT 0x08u
+#define KGL_BLK_HOLDOFF 0x0Cu
+#define KGL_BLK_BASELINE 0x10u
+#define KGL_BLK_ARRIVAL_THRESH 0x14u
+#define KGL_BLK_STUCK_LIMIT 0x18u
+#define KGL_BLK_TOKEN 0x1Cu
+#define KGL_BLK_BUFFER 0x20u
+#define KGL_BLK_COARSE_OFFSET 0x24u
+#define KGL_BLK_SNAPSHOT 0x28u
+#define KGL_BLK_WEIGHT 0x2Cu
+#define KGL_BLK_CHANNEL(c) (0x30u + 4u * (uint32_t)(c))
+#define KGL_BLK_INV_TAU1(c) (0x40u + 4u * (uint32_t)(c))
+#define KGL_BLK_INV_TAU2(c) (0x50u + 4u * (uint32_t)(c))
+#define KGL_BLK_THRESH(c) (0x60u + 4u * (uint32_t)(c))
+#define KGL_BLK_STATUS 0x70u
+
+/* Per-block counters */
+#define KGL_BLK_ACCEPTED 0x80u
+#define KGL_BLK_PILEUP 0x84u
+#define KGL_BLK_DRAIN_LOSS 0x88u
+#define KGL_BLK_ADMISSION_DROP 0x8Cu
+#define KGL_BLK_BUFFER_FULL_DROP 0x90u
+#define KGL_BLK_LATE_DROP 0x94u
+#define KGL_BLK_INVALID_ENERGY 0x98u
+#define KGL_BLK_DISABLED_CRYSTAL 0x9Cu
+#define KGL_BLK_NO_TIME 0xA0u
+#define KGL_BLK_DEAD_TIME 0xA4u
+#define KGL_BLK_TAG_ERRORS 0xA8u
+#define KGL_BLK_OVERRANGE 0xACu
+#define KGL_BLK_STUCK_EVENTS 0xB0u
+#define KGL_BLK_SINGLES_LIST_DROP 0xB4u
+#define KGL_BLK_SNAPSHOT_DROP 0xB8u
+#define KGL_BLK_LOSS 0xBCu
+#define KGL_BLK_COUNTER_FIRST KGL_BLK_ACCEPTED
+#define KGL_BLK_COUNTER_LAST KGL_BLK_LOSS
+
+/* Per-block reset values */
+#define KGL_BLK_CTRL_RESET 0x00000000u
+#define KGL_BLK_WINDOWS_RESET 0x04081010u
+#define KGL_BLK_CFT_RESET 0x00006602u
+#define KGL_BLK_HOLDOFF_RESET 24u
+#define KGL_BLK_BASELINE_RESET 4u
+#define KGL_BLK_ARRIVAL_THRESH_RESET 0x00000400u
+#define KGL_BLK_STUCK_LIMIT_RESET 0x00000000u
+#define KGL_BLK_TOKEN_RESET 0x00000000u
+#define KGL_BLK_COARSE_OFFSET_RESET 0x00000000u
+#define KGL_BLK_SNAPSHOT_RESET 0x00001004u
+#define KGL_BLK_WEIGHT_RESET 0x00000101u
+#define KGL_BLK_CHANNEL_RESET 0x40000000u
+#define KGL_BLK_INV_TAU_RESET 0x00000000u
+#define KGL_BLK_THRESH_RESET 0x0007FFFFu
+#define KGL_BLK_STATUS_RESET 0x00000000u
+
+/* BLK_CTRL */
+#define KGL_BLK_CTRL_ENABLE_SHIFT 0u
+#define KGL_BLK_CTRL_ENABLE_MASK 0x00000001u
+#define KGL_BLK_CTRL_DOUBLE_SHIFT 1u
+#define KGL_BLK_CTRL_DOUBLE_MASK 0x00000002u
+#define KGL_BLK_CTRL_REJECT_SHIFT 2u
+#define KGL_BLK_CTRL_REJECT_MASK 0x00000004u
+#define KGL_BLK_CTRL_SNAPSHOT_SHIFT 3u
+#define KGL_BLK_CTRL_SNAPSHOT_MASK 0x00000008u
+#define KGL_BLK_CTRL_SINGLES_SHIFT 4u
+#define KGL_BLK_CTRL_SINGLES_MASK 0x00000010u
+#define KGL_BLK_CTRL_BYPASS_SHIFT 5u
+#define KGL_BLK_CTRL_BYPASS_MASK 0x00000020u
+
+/* WINDOWS */
+#define KGL_WINDOWS_M1_SHIFT 0u
+#define KGL_WINDOWS_M1_MASK 0x0000003Fu
+#define KGL_WINDOWS_M2_SHIFT 8u
+#define KGL_WINDOWS_M2_MASK 0x00003F00u
+#define KGL_WINDOWS_L_SHIFT 16u
+#define KGL_WINDOWS_L_MASK 0x003F0000u
+#define KGL_WINDOWS_G_SHIFT 24u
+#define KGL_WINDOWS_G_MASK 0x3F000000u
+
+/* CFT */
+#define KGL_CFT_D_SHIFT 0u
+#define KGL_CFT_D_MASK 0x0000000Fu
+#define KGL_CFT_K_SHIFT 8u
+#define KGL_CFT_K_MASK 0x0000FF00u
+#define KGL_CFT_WALK_SHIFT_SHIFT 16u
+#define KGL_CFT_WALK_SHIFT_MASK 0x001F0000u
+
+/* HOLDOFF, BASELINE, thresholds and STUCK_LIMIT */
+#define KGL_HOLDOFF_H_SHIFT 0u
+#define KGL_HOLDOFF_H_MASK 0x000000FFu
+#define KGL_BASELINE_B_SHIFT 0u
+#define KGL_BASELINE_B_MASK 0x00000007u
+#define KGL_ARRIVAL_THRESH_SHIFT 0u
+#define KGL_ARRIVAL_THRESH_MASK 0x000FFFFFu
+#define KGL_STUCK_LIMIT_SHIFT 0u
+#define KGL_STUCK_LIMIT_MASK 0x0000FFFFu
+#define KGL_THRESH_SHIFT 0u
+#define KGL_THRESH_MASK 0x000FFFFFu
+
+/* TOKEN */
+#define KGL_TOKEN_RATE_SHIFT 0u
+#define KGL_TOKEN_RATE_MASK 0x0000FFFFu
+#define KGL_TOKEN_DEPTH_SHIFT 16u
+#define KGL_TOKEN_DEPTH_MASK 0x00FF0000u
+
+/* BUFFER */
+#define KGL_BUFFER_RESERVED_SHIFT 0u
+#define KGL_BUFFER_RESERVED_MASK 0x000000FFu
+#define KGL_BUFFER_CAP_SHIFT 16u
+#define KGL_BUFFER_CAP_MASK 0x03FF0000u
+
+/* COARSE_OFFSET, signed 1/64 sample */
+#define KGL_COARSE_OFFSET_SHIFT 0u
+#define KGL_COARSE_OFFSET_MASK 0x000003FFu
+#define KGL_COARSE_OFFSET_BITS 10u
+
+/* SNAPSHOT */
+#define KGL_SNAPSHOT_PRE_SHIFT 0u
+#define KGL_SNAPSHOT_PRE_MASK 0x0000003Fu
+#define KGL_SNAPSHOT_POST_SHIFT 8u
+#define KGL_SNAPSHOT_POST_MASK 0x00003F00u
+#define KGL_SNAPSHOT_PRESCALE_SHIFT 16u
+#define KGL_SNAPSHOT_PRESCALE_MASK 0x00FF0000u
+#define KGL_SNAPSHOT_MAX_WORDS 32u
+
+/* WEIGHT */
+#define KGL_WEIGHT_SINGLES_SHIFT 0u
+#define KGL_WEIGHT_SINGLES_MASK 0x000000FFu
+#define KGL_WEIGHT_SNAPSHOT_SHIFT 8u
+#define KGL_WEIGHT_SNAPSHOT_MASK 0x0000FF00u
+
+/* CHANNEL_c */
+#define KGL_CHANNEL_PEDESTAL_SHIFT 0u
+#define KGL_CHANNEL_PEDESTAL_MASK 0x0000FFFFu
+#define KGL_CHANNEL_GAIN_SHIFT 16u
+#define KGL_CHANNEL_GAIN_MASK 0xFFFF0000u
+
+/* INV_TAU1_c and INV_TAU2_c */
+#define KGL_INV_TAU_SHIFT 0u
+#define KGL_INV_TAU_MASK 0x0000FFFFu
+
+/* BLK_STATUS */
+#define KGL_BLK_STATUS_STATE_SHIFT 0u
+#define KGL_BLK_STATUS_STATE_MASK 0x00000007u
+#define KGL_BLK_STATUS_STUCK_SHIFT 4u
+#define KGL_BLK_STATUS_STUCK_MASK 0x000000F0u
+#define KGL_BLK_STATUS_COMMIT_PENDING_SHIFT 8u
+#define KGL_BLK_STATUS_COMMIT_PENDING_MASK 0x00000100u
+#define KGL_BLK_STATUS_BASELINE_VALID_SHIFT 9u
+#define KGL_BLK_STATUS_BASELINE_VALID_MASK 0x00000200u
+#define KGL_STATE_DISABLED 0u
+#define KGL_STATE_IDLE 1u
+#define KGL_STATE_BUSY 2u
+#define KGL_STATE_DRAIN 3u
+#define KGL_STATE_SETTLE 4u
+#define KGL_STATE_UNLOCKED 5u
+
+/* Packet header, common to every type */
+#define KGL_PKT_TYPE_SHIFT 60u
+#define KGL_PKT_TYPE_MASK 0xF000000000000000ull
+#define KGL_PKT_LENGTH_SHIFT 52u
+#define KGL_PKT_LENGTH_MASK 0x0FF0000000000000ull
+#define KGL_PKT_BLOCK_SHIFT 47u
+#define KGL_PKT_BLOCK_MASK 0x000F800000000000ull
+
+/* Packet types and lengths in beats */
+#define KGL_PKT_SINGLE 0u
+#define KGL_PKT_PROMPT 1u
+#define KGL_PKT_DELAYED 2u
+#define KGL_PKT_SNAPSHOT 3u
+#define KGL_PKT_FRAME_MARK 4u
+#define KGL_PKT_SINGLE_BEATS 2u
+#define KGL_PKT_COINC_BEATS 3u
+#define KGL_PKT_FRAME_MARK_BEATS(num_blocks) (2u + 2u * (uint32_t)(num_blocks))
+
+/* Flags, in the 4-bit flag fields */
+#define KGL_FLAG_PILEUP 0x1u
+#define KGL_FLAG_OVERRANGE 0x2u
+#define KGL_FLAG_STUCK 0x4u
+
+/* Single, beat 0 */
+#define KGL_SINGLE_CRYSTAL_SHIFT 39u
+#define KGL_SINGLE_CRYSTAL_MASK 0x00007F8000000000ull
+#define KGL_SINGLE_X_SHIFT 33u
+#define KGL_SINGLE_X_MASK 0x0000007E00000000ull
+#define KGL_SINGLE_Y_SHIFT 27u
+#define KGL_SINGLE_Y_MASK 0x00000001F8000000ull
+#define KGL_SINGLE_FLAGS_SHIFT 23u
+#define KGL_SINGLE_FLAGS_MASK 0x0000000007800000ull
+#define KGL_SINGLE_ENERGY_SHIFT 0u
+#define KGL_SINGLE_ENERGY_MASK 0x000000000000FFFFull
+
+/* Single, beat 1 */
+#define KGL_SINGLE_TIME_SHIFT 0u
+#define KGL_SINGLE_TIME_MASK KGL_TIME_MASK
+
+/* Prompt and delayed coincidence, beat 0 */
+#define KGL_COINC_BLOCK_A_SHIFT 47u
+#define KGL_COINC_BLOCK_A_MASK 0x000F800000000000ull
+#define KGL_COINC_BLOCK_B_SHIFT 42u
+#define KGL_COINC_BLOCK_B_MASK 0x00007C0000000000ull
+#define KGL_COINC_DT_SHIFT 26u
+#define KGL_COINC_DT_MASK 0x000003FFFC000000ull
+#define KGL_COINC_DT_BITS 16u
+
+/* Prompt and delayed coincidence, beat 1 */
+#define KGL_COINC_CRYSTAL_A_SHIFT 56u
+#define KGL_COINC_CRYSTAL_A_MASK 0xFF00000000000000ull
+#define KGL_COINC_TIME_A_SHIFT 0u
+#define KGL_COINC_TIME_A_MASK KGL_TIME_MASK
+
+/* Prompt and delayed coincidence, beat 2 */
+#define KGL_COINC_ENERGY_A_SHIFT 48u
+#define KGL_COINC_ENERGY_A_MASK 0xFFFF000000000000ull
+#define KGL_COINC_ENERGY_B_SHIFT 32u
+#define KGL_COINC_ENERGY_B_MASK 0x0000FFFF00000000ull
+#define KGL_COINC_CRYSTAL_B_SHIFT 24u
+#define KGL_COINC_CRYSTAL_B_MASK 0x00000000FF000000ull
+#define KGL_COINC_FLAGS_A_SHIFT 20u
+#define KGL_COINC_FLAGS_A_MASK 0x0000000000F00000ull
+#define KGL_COINC_FLAGS_B_SHIFT 16u
+#define KGL_COINC_FLAGS_B_MASK 0x00000000000F0000ull
+
+/* Snapshot header and data beats */
+#define KGL_SNAP_PRE_SHIFT 41u
+#define KGL_SNAP_PRE_MASK 0x00007E0000000000ull
+#define KGL_SNAP_TRIGGER_SHIFT 0u
+#define KGL_SNAP_TRIGGER_MASK 0x000000FFFFFFFFFFull
+#define KGL_SNAP_CHANNEL_SHIFT(c) (16u * (uint32_t)(c))
+#define KGL_SNAP_CHANNEL_MASK(c) (0xFFFFull << KGL_SNAP_CHANNEL_SHIFT(c))
+
+/* Frame mark */
+#define KGL_FRAME_NUMBER_SHIFT 0u
+#define KGL_FRAME_NUMBER_MASK 0x00000000FFFFFFFFull
+#define KGL_FRAME_TIME_SHIFT 0u
+#define KGL_FRAME_TIME_MASK KGL_TIME_MASK
+#define KGL_FRAME_BEAT_COUNTS(b) (2u + 2u * (uint32_t)(b))
+#define KGL_FRAME_BEAT_LOSSES(b) (3u + 2u * (uint32_t)(b))
+#define KGL_FRAME_ACCEPTED_SHIFT 0u
+#define KGL_FRAME_ACCEPTED_MASK 0x00000000FFFFFFFFull
+#define KGL_FRAME_PILEUP_SHIFT 32u
+#define KGL_FRAME_PILEUP_MASK 0xFFFFFFFF00000000ull
+#define KGL_FRAME_LOSS_SHIFT 0u
+#define KGL_FRAME_LOSS_MASK 0x00000000FFFFFFFFull
+#define KGL_FRAME_DEAD_TIME_SHIFT 32u
+#define KGL_FRAME_DEAD_TIME_MASK 0xFFFFFFFF00000000ull
+
+/* Field access */
+static inline uint32_t kgl_get32(uint32_t value, uint32_t mask, uint32_t shift) {
+    return (value & mask) >> shift;
+}
+
+static inline uint32_t kgl_put32(uint32_t value, uint32_t mask, uint32_t shift,
+                                 uint32_t field) {
+    return (value & ~mask) | ((field << shift) & mask);
+}
+
+static inline uint64_t kgl_get64(uint64_t value, uint64_t mask, uint32_t shift) {
+    return (value & mask) >> shift;
+}
+
+static inline uint64_t kgl_put64(uint64_t value, uint64_t mask, uint32_t shift,
+                                 uint64_t field) {
+    return (value & ~mask) | ((field << shift) & mask);
+}
+
+static inline int64_t kgl_sign_extend(uint64_t value, uint32_t bits) {
+    uint64_t sign = 1ull << (bits - 1u);
+    value &= (sign << 1) - 1u;
+    return (int64_t)(value ^ sign) - (int64_t)sign;
+}
+
+/* Register addresses */
+static inline uint32_t kgl_block_reg(uint32_t block, uint32_t offset) {
+    return KGL_BLOCK_BASE(block) + offset;
+}
+
+static inline uint32_t kgl_table_addr(uint32_t table, uint32_t block, uint32_t index) {
+    return ((table << KGL_TABLE_ADDR_TABLE_SHIFT) & KGL_TABLE_ADDR_TABLE_MASK) |
+           ((block << KGL_TABLE_ADDR_BLOCK_SHIFT) & KGL_TABLE_ADDR_BLOCK_MASK) |
+           ((index << KGL_TABLE_ADDR_INDEX_SHIFT) & KGL_TABLE_ADDR_INDEX_MASK);
+}
+
+static inline uint32_t kgl_table_entries(uint32_t table) {
+    switch (table) {
+    case KGL_TABLE_WALK:
+        return KGL_WALK_ENTRIES;
+    case KGL_TABLE_POSITION:
+        return KGL_POSITION_ENTRIES;
+    case KGL_TABLE_CALIBRATION:
+        return KGL_CALIBRATION_ENTRIES;
+    default:
+        return 0u;
+    }
+}
+
+/* Reset values that depend on the build */
+static inline uint32_t kgl_build_value(uint32_t num_blocks, uint32_t sample_width,
+                                       uint32_t merge_depth) {
+    return ((num_blocks << KGL_BUILD_NUM_BLOCKS_SHIFT) & KGL_BUILD_NUM_BLOCKS_MASK) |
+           ((sample_width << KGL_BUILD_SAMPLE_WIDTH_SHIFT) & KGL_BUILD_SAMPLE_WIDTH_MASK) |
+           ((merge_depth << KGL_BUILD_MERGE_DEPTH_SHIFT) & KGL_BUILD_MERGE_DEPTH_MASK);
+}
+
+static inline uint32_t kgl_buffer_reset(uint32_t num_blocks, uint32_t merge_depth) {
+    uint32_t reserved = merge_depth / (2u * num_blocks);
+    return ((merge_depth << KGL_BUFFER_CAP_SHIFT) & KGL_BUFFER_CAP_MASK) |
+           ((reserved << KGL_BUFFER_RESERVED_SHIFT) & KGL_BUFFER_RESERVED_MASK);
+}
+
+/* Packet headers */
+static inline uint32_t kgl_pkt_type(uint64_t header) {
+    return (uint32_t)kgl_get64(header, KGL_PKT_TYPE_MASK, KGL_PKT_TYPE_SHIFT);
+}
+
+static inline uint32_t kgl_pkt_length(uint64_t header) {
+    return (uint32_t)kgl_get64(header, KGL_PKT_LENGTH_MASK, KGL_PKT_LENGTH_SHIFT);
+}
+
+static inline uint32_t kgl_pkt_block(uint64_t header) {
+    return (uint32_t)kgl_get64(header, KGL_PKT_BLOCK_MASK, KGL_PKT_BLOCK_SHIFT);
+}
+
+static inline int32_t kgl_coinc_time_difference(uint64_t header) {
+    return (int32_t)kgl_sign_extend(kgl_get64(header, KGL_COINC_DT_MASK, KGL_COINC_DT_SHIFT),
+                                    KGL_COINC_DT_BITS);
+}
+
+/* Modular time, a before b */
+static inline int kgl_time_before(uint64_t a, uint64_t b) {
+    return kgl_sign_extend((a - b) & KGL_TIME_MASK, KGL_TIME_BITS) < 0;
+}
+
+#endif
