@@ -53,10 +53,23 @@ UNIT_CONFIGS := \
   kgl_lane@SAMPLE_WIDTH=16 \
   kgl_ctrl@NUM_BLOCKS=4 \
   kgl_ctrl@NUM_BLOCKS=16 \
-  kgl_ctrl@NUM_BLOCKS=32
+  kgl_ctrl@NUM_BLOCKS=32 \
+  kgl_merge@NUM_BLOCKS=4 \
+  kgl_merge@NUM_BLOCKS=5 \
+  kgl_merge@NUM_BLOCKS=32 \
+  kgl_coinc@NUM_BLOCKS=4 \
+  kgl_coinc@NUM_BLOCKS=32
 
-LINT_TOPS ?= $(WRAPPER_CONFIGS) $(UNIT_CONFIGS)
-ELAB_TOPS ?= $(WRAPPER_CONFIGS) $(UNIT_CONFIGS)
+# The shipped build and the corners of the parameter sweep
+TOP_CONFIGS := \
+  kgl_top \
+  kgl_top@NUM_BLOCKS=4,SAMPLE_WIDTH=12,MERGE_DEPTH=64 \
+  kgl_top@NUM_BLOCKS=32,SAMPLE_WIDTH=16,MERGE_DEPTH=512 \
+  kgl_top@NUM_BLOCKS=4,SAMPLE_WIDTH=16,MERGE_DEPTH=512 \
+  kgl_top@NUM_BLOCKS=32,SAMPLE_WIDTH=12,MERGE_DEPTH=64
+
+LINT_TOPS ?= $(WRAPPER_CONFIGS) $(UNIT_CONFIGS) $(TOP_CONFIGS)
+ELAB_TOPS ?= $(WRAPPER_CONFIGS) $(UNIT_CONFIGS) kgl_top
 
 config_top = $(firstword $(subst @, ,$(1)))
 config_params = $(subst $(comma), ,$(word 2,$(subst @, ,$(1))))

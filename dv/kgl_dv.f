@@ -17,3 +17,7 @@ dv/checkers/kgl_lane_chk.sv
 dv/checkers/kgl_lane_bind.sv
 dv/checkers/kgl_ctrl_chk.sv
 dv/checkers/kgl_ctrl_bind.sv
+dv/checkers/kgl_merge_chk.sv
+dv/checkers/kgl_coinc_chk.sv
+dv/checkers/kgl_core_mc_bind.sv
+dv/checkers/kgl_top_chk.sv

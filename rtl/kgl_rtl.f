@@ -15,6 +15,12 @@ rtl/core/kgl_build_tables.sv
 rtl/core/kgl_blockbuild.sv
 rtl/core/kgl_admit_buffer.sv
 rtl/core/kgl_admit.sv
+rtl/core/kgl_merge_node.sv
+rtl/core/kgl_merge.sv
+rtl/core/kgl_coinc_best.sv
+rtl/core/kgl_coinc_window.sv
+rtl/core/kgl_coinc_delay.sv
+rtl/core/kgl_coinc.sv
 rtl/core/kgl_egress_pick.sv
 rtl/core/kgl_egress_coinc_queue.sv
 rtl/core/kgl_egress_singles_queue.sv
@@ -39,3 +45,5 @@ rtl/ctrl/kgl_ctrl_event_bank.sv
 rtl/ctrl/kgl_ctrl_counters.sv
 rtl/ctrl/kgl_ctrl_frame.sv
 rtl/ctrl/kgl_ctrl.sv
+// top
+rtl/top/kgl_top.sv

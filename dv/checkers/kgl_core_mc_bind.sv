@@ -1,0 +1,42 @@
+// Checker binds for the merge and coincidence units
+
+bind kgl_merge kgl_merge_chk #(
+    .NUM_BLOCKS(NUM_BLOCKS)
+) u_kgl_merge_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .ctrl_merge_horizon       (ctrl_merge_horizon),
+    .admit_merge_head_valid   (admit_merge_head_valid),
+    .admit_merge_head         (admit_merge_head),
+    .admit_merge_pending      (admit_merge_pending),
+    .merge_admit_pop_valid    (merge_admit_pop_valid),
+    .merge_admit_pop_block    (merge_admit_pop_block),
+    .merge_coinc_single_valid (merge_coinc_single_valid),
+    .merge_coinc_single       (merge_coinc_single),
+    .coinc_merge_single_ready (coinc_merge_single_ready),
+    .merge_coinc_progress     (merge_coinc_progress),
+    .merge_egress_single_valid(merge_egress_single_valid),
+    .merge_egress_single      (merge_egress_single),
+    .merge_ctrl_idle          (merge_ctrl_idle)
+);
+
+bind kgl_coinc kgl_coinc_chk #(
+    .NUM_BLOCKS(NUM_BLOCKS)
+) u_kgl_coinc_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .ctrl_coinc_cfg            (ctrl_coinc_cfg),
+    .ctrl_coinc_pair_map       (ctrl_coinc_pair_map),
+    .merge_coinc_single_valid  (merge_coinc_single_valid),
+    .merge_coinc_single        (merge_coinc_single),
+    .coinc_merge_single_ready  (coinc_merge_single_ready),
+    .merge_coinc_progress      (merge_coinc_progress),
+    .coinc_egress_prompt_valid (coinc_egress_prompt_valid),
+    .coinc_egress_prompt       (coinc_egress_prompt),
+    .egress_coinc_prompt_ready (egress_coinc_prompt_ready),
+    .coinc_egress_delayed_valid(coinc_egress_delayed_valid),
+    .coinc_egress_delayed      (coinc_egress_delayed),
+    .egress_coinc_delayed_ready(egress_coinc_delayed_ready),
+    .coinc_ctrl_events         (coinc_ctrl_events),
+    .coinc_ctrl_idle           (coinc_ctrl_idle)
+);
