@@ -142,7 +142,7 @@ define summarize
   [ $$failed -eq 0 ]
 endef
 
-.PHONY: all lint elab test clean FORCE
+.PHONY: all lint elab test formal mutants clean FORCE
 
 all: lint test elab
 
@@ -206,6 +206,24 @@ $(BUILD)/sim/%-check.pass: FORCE
 	@rm -f $@
 	@$(MAKE) --no-print-directory $*-check > $(BUILD)/sim/$*-check.log 2>&1
 	@touch $@
+
+# Bounded proofs; each .sby file runs from the repository root
+FORMAL_JOBS := $(patsubst dv/formal/%.sby,$(BUILD)/formal/%.pass,$(wildcard dv/formal/*.sby))
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@rm -f $(FORMAL_JOBS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_JOBS) > $(BUILD)/formal.log 2>&1 || true
+	@$(call summarize,formal,$(foreach job,$(FORMAL_JOBS),$(job):$(notdir $(basename $(job)))),formal: %d passed to their bounded depth$(comma) %d failed)
+
+$(BUILD)/formal/%.pass: dv/formal/%.sby FORCE
+	@TMPDIR=/tmp sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1
+	@grep -q 'DONE (PASS' $(BUILD)/formal/$*.log
+	@touch $@
+
+# Planted faults from dv/mutants/mutants.tsv, each on a copy of the tree
+mutants:
+	@MUTANT_WORK=$(BUILD)/mutants dv/mutants/run.sh $(MUTANT_IDS)
 
 FORCE:
 

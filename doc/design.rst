@@ -88,6 +88,8 @@ coincidences a few M beats/s, which leaves about 130 M beats/s for snapshots.
 
 .. include:: design_build_admit.rst
 
+.. include:: design_merge_coinc.rst
+
 .. include:: design_egress.rst
 
 .. include:: design_ctrl.rst

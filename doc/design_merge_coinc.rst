@@ -1,5 +1,5 @@
 Merge and coincidence units
-===========================
+---------------------------
 
 The merge turns the per-block queues of the singles buffer into one stream in
 (time, block) order, and the coincidence unit pairs that stream in a prompt and
@@ -7,10 +7,10 @@ a delayed window. Both units run one single per cycle in the normal case and
 stall only on the egress coincidence queues.
 
 Merge
------
+^^^^^
 
 Structure
-^^^^^^^^^
+~~~~~~~~~
 
 ``kgl_merge`` holds one *leaf slot* per block. A round-robin arbiter
 (``kgl_rr_arb``) pops one visible head per cycle from ``kgl_admit`` into an
@@ -59,7 +59,7 @@ visible head stops exactly the nodes on its path until the head appears, and a
 popped single sits in its slot, so it cannot be released twice.
 
 Progress
-^^^^^^^^
+~~~~~~~~
 
 Everything earlier than the root bound has been released, so the merge reports
 ``merge_coinc_progress`` as the root bound less one, taken only when it moves
@@ -71,7 +71,7 @@ offered to ``kgl_coinc``, so it never covers a single that ``kgl_coinc`` has
 not taken.
 
 Latency and rate
-^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -107,7 +107,7 @@ One block alone is limited by its slot, which is refilled every other cycle
 when ``kgl_admit`` shows the next head in the cycle after a pop.
 
 What the merge expects of kgl_admit
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * After a pop, the block's next head is later than the popped one (asserted).
 * ``admit_merge_pending`` is set from the cycle after a single is written,
@@ -117,10 +117,10 @@ What the merge expects of kgl_admit
   slip under the bound of an empty block.
 
 Coincidence unit
-----------------
+^^^^^^^^^^^^^^^^
 
 Structure
-^^^^^^^^^
+~~~~~~~~~
 
 ``kgl_coinc`` registers its run-static settings and sends every merged single
 to the prompt window and to the delay unit in the same cycle, so
@@ -130,7 +130,7 @@ feeds the delayed window. Both windows are ``kgl_coinc_window``, the delayed
 one with ``DELAYED`` set, and each has its own output skid to the egress.
 
 Window processor
-^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~
 
 The window array is a ring written in merged order, so ring order is merged
 order and no sorting is needed when records go out. The prompt ring has
@@ -183,7 +183,7 @@ entry per block and kind can exist, a full ring always holds a dead entry at
 its tail, so a wait for space always ends.
 
 Progress inside the window
-^^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The window uses its own *issue progress*: the time of the oldest single not yet
 issued into the ring less one, or the input progress when nothing waits. It is
@@ -193,7 +193,7 @@ lets the ring drain towards the waiting single, which is what prevents a
 deadlock between a full ring and a stalled input.
 
 Delay line
-^^^^^^^^^^
+~~~~~~~~~~
 
 Every original is written into a 256-entry ``kgl_ram_1r1w`` (the wrapper maps
 256 x 99 bits onto four ``fakeregfile_128x64``) as it is taken. A four-entry
@@ -212,7 +212,7 @@ enabled the unit takes at most one single every two cycles over time (225 M
 singles/s).
 
 Backpressure and counters
-^^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A record waits in the evaluate stage until its skid takes it, so none is ever
 dropped. The close stops, the ring fills, the window input stops and
@@ -223,7 +223,7 @@ in the same cycle is owed and sent in a later cycle. ``prompt`` and ``delayed``
 count records taken by the egress.
 
 Time base loads
-^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~
 
 Both units treat a jump of the time base as legal only while they are idle,
 which the sync rule guarantees. The merge needs ``log2(N) + 3`` cycles after a
@@ -232,7 +232,7 @@ jump before its first release, and a window needs its progress pipeline
 take far longer than that to deliver a single.
 
 Verification
-------------
+^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
