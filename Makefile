@@ -90,7 +90,7 @@ ELAB_ITEMS := $(foreach config,$(ELAB_TOPS),$(call elab_stamp,$(config)):$(confi
 # SRCS_<dir> (extra .sv, .c or .cpp files). A run passes when it exits with 0,
 # prints "PASS <top>" and prints no error.
 UNIT_TESTS := $(sort $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
-LANE_TESTS ?=
+include dv/lane/lane.mk
 TOP_TESTS ?=
 TESTS := $(UNIT_TESTS) $(LANE_TESTS) $(TOP_TESTS)
 
@@ -101,7 +101,7 @@ MODEL_CHECKS := model-check wavegen-check
 SEEDS ?= 1 2 3
 
 # Failing tests kept in the suite, by top module name (see the README)
-KNOWN_FAILS ?=
+KNOWN_FAILS ?= tb_kgl_lane_random
 TEST_TIMEOUT ?= 1200
 
 $(foreach test,$(TESTS),$(eval TEST_DIR_$(notdir $(test)) := $(test)))

@@ -5,12 +5,12 @@ A lane (``kgl_lane``) turns the samples of one detector block into hit
 records. It takes one sample per cycle, the four channels in rotation, and
 never stalls. Every sample travels down one pipeline together with a small
 token that carries its channel, the number of its instant, its age in instants
-since the last clear and the configuration epoch it started in. Per-channel
-state (running sums, previous codes, previous C) lives in four-entry register
-files that are read and written once per instant, so every feedback loop has
-four cycles. Long histories live in the lane history RAM. The block-level logic
-(arrival, state machine, pick) runs once per instant, when channel 3 of that
-instant reaches it.
+since the last clear, the configuration epoch it started in and the run bit of
+the cycle it arrived in. Per-channel state (running sums, previous codes,
+previous C) lives in four-entry register files that are read and written once
+per instant, so every feedback loop has four cycles. Long histories live in the
+lane history RAM. The block-level logic (arrival, state machine, pick) runs
+once per instant, when channel 3 of that instant reaches it.
 
 The lane is built from five units:
 
@@ -46,7 +46,7 @@ summed in the next stage.
    * - Stage
      - Work
    * - 0
-     - sample on the port, ``TS(n)`` taken in this cycle
+     - sample on the port, ``TS(n)`` and the run bit taken in this cycle
    * - 1
      - input register, lock and tag check, instant number, age and epoch
    * - 2
@@ -69,7 +69,7 @@ summed in the next stage.
      - y gathered and written on channel 3, read of y[n-d] issued, channel
        threshold compare, block sum Y
    * - 16 to 17
-     - trapezoid T; K*y and C; F = Y[n] - Y[n-2]; arrival compare
+     - trapezoid T; K*y and C; F = Y[n] - Y[n-2]; arrival compare on F and Y
    * - 18
      - energy pick and baseline window values; C[n-1], crossing and divider
        operands
@@ -144,15 +144,43 @@ the first instants after a clear.
 Configuration and apply
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-A commit is accepted at a block step in idle or busy, and in any cycle while
-disabled or unlocked, and ``lane_ctrl_commit_ack`` pulses once.
-``ctrl_lane_commit`` must be held until the acknowledge. A busy block finishes
-its hit first. The drain then covers 32 instants (D to D + 31), and
+A locked lane looks at ``ctrl_lane_commit`` once per instant, at the block
+step, and takes it in idle or busy. ``lane_ctrl_commit_ack`` follows one cycle
+later, and ``ctrl_lane_commit`` must be held until then. The controller takes
+the commit at the end of the acknowledge cycle, and for a commit taken at the
+step of instant n the next channel 3 on the port belongs to instant n + 5. We
+therefore decide the commit at the block step of n + 5 and not at n. The
+instants n + 1 to n + 4 arrived before the commit and are handled as usual, so
+a hit can still open among them. At the step of n + 5 an idle block starts its
+drain with that instant, and a busy block finishes its hit and drains from
+a + Heff on. Either way the drain covers 32 instants (D to D + 31), and
 ``lane_ctrl_apply`` pulses two cycles before channel 0 of instant D + 32
 reaches the port. That instant is the first one after the clear and starts the
-settle with the new configuration. The controller must have copied shadow to
-active by the cycle after the next one. A disabled or unlocked block counts
-the 32 instants as 128 cycles.
+settle with the new configuration.
+
+A disabled or unlocked lane has no block steps, so it takes the commit in any
+cycle and drains by the time base. It counts 32 steps of
+``ctrl_lane_time_count``, starting with the first one after the acknowledge
+cycle, and pulses ``lane_ctrl_apply`` in the cycle after the last one. The
+count changes in the cycle after its step, so the lane predicts each step from
+the phase of the previous one. After this apply the clear meets the sample
+that was on the port in the apply cycle. A lane enabled by the commit
+therefore locks on the first valid tag-0 sample from the apply cycle on, and
+the controller must show the new settings in the cycle after the apply, when
+that sample is at stage 1. The state shows such a drain from 19 cycles after
+its first step, when a marker sent then would reach the block stage, so it
+lines up with the states of the instants around it. If the lane had locked
+again by that first step (a relock after a tag error was already on its way),
+the commit instead waits for the end of settle and drains like one taken in
+idle.
+
+A tag error that meets a taken commit before its drain has begun also turns it
+into a drain by time base steps. That covers a commit still waiting for its
+deciding instant, a busy block that was to drain after its hit, and an error
+inside instant a + Heff that breaks the instant the drain was to start with.
+The steps are counted from the later of the acknowledge and the port cycle of
+the error. The error marker reaches the block stage 18 cycles after that port
+cycle, so the four or five steps in between are taken at once from the phase.
 
 Instants of the drain are still in the pipeline when the active configuration
 changes, and their arrivals must be decided under the old one. The lane
@@ -173,8 +201,12 @@ Latency and throughput
      - t0(n) + 21 cycles
    * - ``lane_build_hit_valid`` of a hit opened at a
      - t0(a + Heff) + 27 cycles
-   * - apply pulse after the block step that starts a drain
-     - 109 cycles
+   * - commit taken at the step of instant n
+     - decided at the step of n + 5
+   * - apply pulse after the block step of the first drain instant
+     - 105 cycles
+   * - apply pulse of a drain by time base steps
+     - one cycle after the 32nd step
    * - samples
      - one per cycle, no stall
    * - hits
@@ -191,9 +223,10 @@ them as follows.
 
 * The sample of a tag error is never used to relock, even when it is a valid
   tag 0. The lane locks on the next valid tag-0 sample.
-* A tag error during a drain does not stop the drain. The apply follows at its
-  time, and the next lock starts the settle.
-* ``ARRIVAL_THRESH`` is a signed 20-bit value, like ``THRESH_c``.
+* A tag error during a drain that counts instants does not stop the drain.
+  The apply follows at its time, and the next lock starts the settle. The
+  specification counts the unlocked part of such a drain in time base steps,
+  so the apply can come a few cycles off and ``DEAD_TIME`` can differ by one.
 * ``s = r - PEDESTAL_c`` uses the low SW bits of ``PEDESTAL_c``.
 * The protection interval is not cleared by a clear. It counts instants and
   stops while the lane is unlocked.
@@ -201,19 +234,147 @@ them as follows.
 * The instant of the first baseline update is the last instant of settle, and
   the block is idle from the next instant.
 * A rejected pile-up hit that also has no time counts once, in ``PILEUP``.
-* A commit accepted at the step that opens a hit waits for that hit, as in
-  busy.
 
 Status and events
 ^^^^^^^^^^^^^^^^^
 
 ``lane_ctrl_events`` carries one record per cycle, and each event is counted
-in exactly one cycle. Arrival outcomes, dead time and abandoned hits are
+in exactly one cycle. Arrival outcomes, dead instants and abandoned hits are
 strobed one cycle after the block step, no-time drops and reject recounts with
 the hit record, tag errors from the sequencer and overrange and stuck events
-from the ingress. A reject recount that meets a pile-up arrival in the same
-cycle waits one cycle. ``lane_ctrl_walk_data`` returns the walk entry at
+from the ingress. The run bit of an instant is the one it carries, so an
+arrival or a dead instant counts when ``ctrl_lane_run`` was set as its
+channel 3 arrived. Dead time steps of an unlocked drain are strobed two cycles
+after the step. The steps a drain started by a tag error has already missed are
+strobed in the following free cycles, and so is a step that meets an instant.
+A reject recount that meets a pile-up arrival in the same cycle waits one
+cycle. ``lane_ctrl_walk_data`` returns the walk entry at
 ``ctrl_lane_walk_index`` one cycle after the index is presented.
 
-The snapshot ring and packet buffer are not built yet. The snapshot outputs
-are held at zero and no snapshot is ever reported.
+Snapshots
+^^^^^^^^^
+
+``kgl_snapshot`` keeps the raw codes of the last 256 instants in a ring and
+copies the window of a chosen hit into the block's packet buffer, where the
+egress reads it. Ring and packet buffer are both ``kgl_ram_1r1w`` of 256 x 64
+bits (two ``fakeregfile_128x64`` each). The ring is written by the instants
+and read by the copy, and the packet buffer is written by the copy and read by
+the egress, so every RAM port has a single user.
+
+The ring address is the instant number modulo 256. The raw codes come from
+``lane_sample`` through four registers, which lines them up with the ingress
+token at stage 4. Channels 0 to 2 are gathered there and the word goes into
+the ring with channel 3, in cycle t0(n) + 7. Every instant of a locked lane is
+written and the ring is never stopped. The time count is caught at every valid
+tag-0 sample and kept at stage 4 in an eight-entry table by instant number,
+from which the hit takes ``TS(a)``. A second tag 0 inside an instant is a tag
+error that abandons it, so the table always holds the count of channel 0.
+
+Windows
+~~~~~~~
+
+When a hit opens (``hitdet_cft_search_start``, cycle t0(a) + 22) the lane sets
+up its window. It holds ``TS(a)``, ``PRE`` and the word count after the clamp,
+the number of instants from a to a + POST - 1 that are not written yet, and a
+broken flag. The flag is set at once when the age of a is below ``PRE``, that
+is when the ring was cleared within ``PRE`` instants before a. The age of a is
+the age of the newest written instant minus their distance. Ages saturate at
+63, well above the largest ``PRE``, so this is exact where it matters. After
+that, a fresh instant (age 0) or a tag error, unlock or disable marker that
+arrives while instants of the window are still missing breaks the window.
+
+The next hit can open in t0(a + Heff) + 22, five cycles before this hit is on
+``lane_build_hit_valid``. The window therefore moves to a second register when
+the block leaves busy, and the delivered hit finds it there.
+
+A hit on ``lane_build_hit_valid`` with ``BLK_CTRL.SNAPSHOT`` and
+``CTRL.SNAPSHOT`` set steps the prescaler. With ``PRESCALE`` = 3, for example,
+the third, sixth and ninth such hit after a clear request a snapshot. The
+restart at a clear is taken from the ring write of the fresh instant, 24 cycles
+later. That is the cycle in which a hit ending at the block step of that
+instant would be delivered, so the prescaler sees hits and clears in the order
+of their instants.
+
+Copy
+~~~~
+
+A requested window is decided in the first cycle in which it is complete or
+broken and the copy engine is idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Outcome
+   * - broken
+     - dropped, ``snapshot_drop`` strobed
+   * - longer than the free words, or 16 descriptors already queued
+     - dropped, ``snapshot_drop`` strobed
+   * - otherwise
+     - copied
+
+The copy reads one ring word per cycle, from a - PRE upwards, and writes it
+into the packet buffer in the next cycle. A region starts where the previous
+one ended, so regions are contiguous modulo 256 and leave the buffer in the
+order they were written. The descriptor queue (``kgl_fifo``, 16 entries) holds
+length, ``PRE`` and ``TS(a)``. The address shown to the egress is a head
+register that steps by the popped length, and the free word count takes the
+length at the copy start and gives it back in the cycle after the pop. The
+descriptor is queued at the copy start, and ``lane_egress_snap_valid`` stays low
+while the only queued descriptor is still being copied.
+
+The copy never waits for a busy copy engine in practice. Hits are at least 24
+instants apart and a copy takes at most 34 cycles. Because ``Heff`` is at most
+192, the oldest word a copy reads is at most 229 instants old, inside the 256
+of the ring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - ring write of instant n
+     - t0(n) + 7 cycles
+   * - copy start, window complete at delivery
+     - one cycle after ``lane_build_hit_valid``
+   * - copy start, window still filling at delivery
+     - t0(a + POST - 1) + 8 cycles
+   * - descriptor shown, queue otherwise empty
+     - copy start + length + 2 cycles
+   * - next descriptor, or valid low, after a pop
+     - next cycle
+   * - words free again after a pop
+     - next cycle
+
+Where the interface specification is open, the capture decides as follows.
+
+* At most 16 descriptors wait. A snapshot that finds the queue full is dropped
+  and counted like one that does not fit. Up to 16 words per snapshot the queue
+  is the limit, above 16 words the free space.
+* A tag error that comes after the hit left but before the last instant of
+  its window is written drops the snapshot, as a clear would.
+* Snapshots already in the packet buffer survive an apply and a tag error. Only
+  reset empties the buffer.
+
+``kgl_snapshot_chk`` checks the capture.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Assertions
+   * - free words plus the words of queued descriptors equal 256, and the
+       pointers agree
+     - ``a_space_*``, ``a_copy_fits``
+   * - no push into a full descriptor queue, pops only of a shown descriptor,
+       legal descriptors
+     - ``a_queue_*``, ``a_pop_shown``, ``a_desc_legal``
+   * - egress reads only inside the region of the shown descriptor
+     - ``a_read_in_head``
+   * - every copied word is the instant meant, less than 256 instants old,
+       with no clear inside the window
+     - ``a_copy_word_*``
+   * - copy writes stay inside the new region
+     - ``a_copy_target_inside``
+   * - a window is decided before the next hit leaves busy
+     - ``a_request_kept``

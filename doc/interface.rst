@@ -258,9 +258,13 @@ The block has one leading-edge detector on the sum of its four channels::
    Y[n] = y_0[n] + y_1[n] + y_2[n] + y_3[n]
    F[n] = Y[n] - Y[n-2]
 
-There is an *arrival* at instant ``n`` when ``F[n] >= ARRIVAL_THRESH`` and
-``F[n-1] < ARRIVAL_THRESH`` (``F`` before the clear is 0). The threshold is
-unsigned and the comparison signed. Two pulses on one
+There is an *arrival* at instant ``n`` when ``F[n] >= ARRIVAL_THRESH``,
+``F[n-1] < ARRIVAL_THRESH`` and ``Y[n] >= ARRIVAL_THRESH`` (``F`` before the
+clear is 0). The threshold is unsigned and the comparisons signed. The
+condition on ``Y`` is there because a double-MWD response is bipolar. Its
+recovery from the negative lobe, about ``m`` instants after the pulse, is a
+rising edge of ``F`` while ``Y`` is still at or below zero, and it must not
+count as a second arrival. Two pulses on one
 block are resolved when they are at least R = 8 instants apart for pulses with
 a rise time constant of up to one sample. Closer pulses may give one arrival,
 which is the physical pulse-pair limit of the detector and is not counted
@@ -284,7 +288,9 @@ exactly one outcome, taken in this order:
 #. otherwise the arrival *opens a hit* at instant ``a = n`` and the block
    becomes busy.
 
-While ``CTRL.RUN`` is clear, arrivals have no outcome and are not counted. A
+An instant belongs to the run when ``CTRL.RUN`` is set in the cycle in which
+its channel-3 sample is received. Arrivals at instants outside the run have no
+outcome and are not counted. A
 hit that is open when the run bit clears completes normally.
 
 The protection interval restarts at every arrival, whatever its outcome and
@@ -360,7 +366,8 @@ With ``BLK_CTRL.BYPASS`` set the walk entry is taken as 0.
 Pile-up classes
 ^^^^^^^^^^^^^^^
 
-A hit leaves the lane at ``a + Heff``. A hit marked as piled up is dropped
+A hit leaves the lane when instant ``a + Heff`` completes. A tag error before
+that abandons it. A hit marked as piled up is dropped
 when ``BLK_CTRL.REJECT`` is set, and its own arrival is counted once more in
 ``PILEUP``. A hit that is both rejected and without a time counts in
 ``PILEUP`` only. Otherwise it continues with the pile-up flag set. The overrange
@@ -716,8 +723,10 @@ counter, which restarts at a clear. Hits number ``PRESCALE``,
 snapshot of instants ``a - PRE`` to ``a + POST - 1`` (``PRE + POST`` from 1 to
 32). The words are copied from the ring into the block's snapshot packet
 buffer of 256 words, which the ring keeps recording into while the egress
-reads. A snapshot that does not fit in the free space of the packet buffer is
-dropped and counted in ``SNAPSHOT_DROP``. A snapshot never mixes instants from
+reads. At most 16 snapshots wait per block. A snapshot that does not fit in the free
+space of the packet buffer, or finds 16 waiting, is dropped and counted in
+``SNAPSHOT_DROP``. Snapshots already in the packet buffer survive an apply and
+a tag error. A snapshot never mixes instants from
 before and after a clear. If the ring was cleared within ``PRE`` instants
 before ``a``, or a clear comes before ``a + POST``, the snapshot is dropped and
 counted as well.

@@ -15,6 +15,8 @@ dv/checkers/kgl_mwd_chk.sv
 dv/checkers/kgl_hitdet_chk.sv
 dv/checkers/kgl_lane_chk.sv
 dv/checkers/kgl_lane_bind.sv
+dv/checkers/kgl_snapshot_chk.sv
+dv/checkers/kgl_snapshot_bind.sv
 dv/checkers/kgl_ctrl_chk.sv
 dv/checkers/kgl_ctrl_bind.sv
 dv/checkers/kgl_merge_chk.sv

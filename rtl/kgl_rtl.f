@@ -35,6 +35,7 @@ rtl/lane/kgl_mwd.sv
 rtl/lane/kgl_shaper.sv
 rtl/lane/kgl_cft.sv
 rtl/lane/kgl_hitdet.sv
+rtl/lane/kgl_snapshot.sv
 rtl/lane/kgl_lane.sv
 // control
 rtl/ctrl/kgl_ctrl_apb.sv

@@ -64,6 +64,11 @@ module kgl_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_ctrl_apply |-> lane_ctrl_state == BLOCK_DRAIN);
 
+  // A commit is never taken in drain or settle
+  a_ack_outside_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_ctrl_commit_ack |-> !(lane_ctrl_state inside {BLOCK_DRAIN, BLOCK_SETTLE}));
+
   // A hit opens only where an arrival is counted
   a_open_is_arrival :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -483,7 +483,8 @@ static void lane_instant(struct kgl_model *model, int b)
     /* leading edge on the block sum */
     difference = sum - block->sum_history[1];
     arrival = difference >= (int64_t)(config->arrival_threshold & 0xFFFFFu) &&
-              block->arrival_previous < (int64_t)(config->arrival_threshold & 0xFFFFFu);
+              block->arrival_previous < (int64_t)(config->arrival_threshold & 0xFFFFFu) &&
+              sum >= (int64_t)(config->arrival_threshold & 0xFFFFFu);
     block->arrival_previous = difference;
     block->sum_history[1] = block->sum_history[0];
     block->sum_history[0] = sum;

@@ -187,7 +187,7 @@ def find_arrivals(y, threshold):
     edge = total - delayed(total, 2)
     above = edge >= threshold
     previous = np.concatenate([[0 >= threshold], above[:-1]])
-    return np.flatnonzero(above & ~previous)
+    return np.flatnonzero(above & ~previous & (total >= threshold))
 
 
 def quiet_instants(y, config, arrivals, busy):

@@ -1,11 +1,12 @@
 // Arrival detector, block state machine and hit record.
 // The four channels of an instant are summed into Y, and an arrival is a
-// rising crossing of ARRIVAL_THRESH by F = Y[n] - Y[n-2]. Once per instant,
-// after channel 3, the state machine gives every arrival its one outcome,
-// runs the protection interval, hold-off, drain and settle, and starts the
-// energy pick and the CFT search of a new hit. At a + Heff the hit goes
-// through a short pipeline that picks the timing channel, adds the walk
-// correction and either sends the record or drops it.
+// rising crossing of ARRIVAL_THRESH by F = Y[n] - Y[n-2] while Y itself is at
+// or above it. Once per instant, after channel 3, the state machine gives
+// every arrival its one outcome, runs the protection interval, hold-off,
+// commit, drain and settle, and starts the energy pick and the CFT search of
+// a new hit. At a + Heff the hit goes through a short pipeline that picks the
+// timing channel, adds the walk correction and either sends the record or
+// drops it.
 module kgl_hitdet
   import kgl_pkg::*;
   import kgl_lane_pkg::*;
@@ -22,12 +23,14 @@ module kgl_hitdet
     input kgl_lane_cfg_t lane_cfg_hold,
     input logic lane_epoch,
     input logic ctrl_lane_run,
+    input kgl_count_t ctrl_lane_time_count,
 
     // Commit handshake
     input  logic ctrl_lane_commit,
     output logic lane_ctrl_commit_ack,
     output logic lane_ctrl_apply,
     output logic hitdet_ingress_clear,
+    input  logic ingress_hitdet_locked,
 
     // Filter output and channel triggers
     input kgl_lane_token_t mwd_lane_token_s15,
@@ -74,6 +77,18 @@ module kgl_hitdet
   localparam int unsigned FINAL_STAGES = 5;
   localparam int unsigned LEAVE_W = 3;
   localparam logic [LEAVE_W-1:0] LEAVE_DELAY = 3'd4;
+  localparam int unsigned SHOW_W = 5;
+  localparam int unsigned OWED_W = TICK_SINCE_W + 1;
+
+  // A drain taken without a lock shows on the state when a marker sent at
+  // its first time base step would reach the block stage
+  localparam logic [SHOW_W-1:0] DRAIN_SHOW_DELAY = SHOW_W'(MARKER_STAGE);
+
+  typedef enum logic [1:0] {
+    COMMIT_NONE = 2'd0,
+    COMMIT_WAIT = 2'd1,
+    COMMIT_HIT  = 2'd2
+  } commit_state_e;
 
   // Instant gather at s15
   kgl_lane_token_t token_s16;
@@ -95,9 +110,12 @@ module kgl_hitdet
   logic signed [Y_W-1:0] y_back1_q;
   logic signed [Y_W-1:0] y_back2_q;
   logic signed [F_W-1:0] f_s17;
+  logic signed [Y_W-1:0] y_s17;
+  logic [THRESHOLD_W-1:0] arrival_threshold_s17;
   logic signed [CMP_W-1:0] threshold_s17;
   logic above_s17;
   logic above_before_s17;
+  logic sum_above_s17;
   logic above_q;
 
   // Derived lengths
@@ -121,19 +139,41 @@ module kgl_hitdet
   logic [LENGTH_W-1:0] fill_now;
   logic [LENGTH_W-1:0] busy_left_q;
   logic [SPAN_W-1:0] protect_q;
-  logic commit_taken_q;
+  commit_state_e commit_q;
+  logic [COMMIT_WAIT_W-1:0] commit_wait_q;
   logic apply_done_q;
   logic drain_timed_q;
   logic [TIMER_W-1:0] timer_q;
+  logic timed_q;
+  logic [TICK_COUNT_W-1:0] drain_ticks_q;
+  logic show_armed_q;
+  logic [SHOW_W-1:0] show_q;
   logic apply_q;
+  logic apply_timed_q;
   logic ack_q;
   logic [2:0] clear_delay_q;
   logic [LEAVE_W-1:0] leave_q;
+
+  // Time base steps
+  kgl_count_t time_count_q;
+  logic [1:0] tick_phase_q;
+  logic [1:0] tick_phase;
+  logic tick;
+  logic [1:0] tick_past_q;
+  logic [1:0] run_past_q;
+  logic [TICK_SINCE_W-1:0] ack_ticks_q;
+  logic [TICK_SINCE_W-1:0] marker_ticks;
+  logic [TICK_SINCE_W-1:0] start_ticks;
 
   logic step;
   logic marker;
   logic fresh;
   logic settle_entry;
+  kgl_block_state_e state_settle;
+  logic decide;
+  logic drain_now;
+  logic drain_after_hit;
+  logic timed_now;
   logic protected_now;
   logic run_arrival;
   logic pileup_arrival;
@@ -142,13 +182,23 @@ module kgl_hitdet
   logic quiet;
   logic dead_step;
   logic dead_tick;
+  logic [1:0] dead_tick_q;
+  logic dead_unlocked;
+  logic [1:0] lock_check_q;
+  logic [OWED_W-1:0] dead_owed_q;
+  logic [OWED_W-1:0] owed_add;
+  logic owed_take;
+  logic dead_emit;
   logic accept_step;
   logic accept_unlocked;
-  logic commit_due;
+  logic lock_found;
   logic last_busy;
   logic abandon;
+  logic abandon_leaving;
   logic start_step_drain;
-  logic start_timed_drain;
+  logic start_marker_drain;
+  logic timed_tick;
+  logic timed_apply;
 
   // Open hit
   logic [SEQ_W-1:0] hit_seq_q;
@@ -240,6 +290,7 @@ module kgl_hitdet
   always_ff @(posedge clk) begin
     if (block_s16.kind == TOKEN_SAMPLE) begin
       f_s17 <= F_W'(y_sum_q) - ((block_s16.age >= AGE_W'(2)) ? F_W'(y_back2_q) : '0);
+      y_s17 <= y_sum_q;
       y_back2_q <= y_back1_q;
       y_back1_q <= y_sum_q;
       stuck_s17 <= stuck_gather_q;
@@ -247,13 +298,15 @@ module kgl_hitdet
     end
   end
 
-  // s17 rising edge of F >= ARRIVAL_THRESH, the threshold unsigned
-  assign threshold_s17 = $signed(CMP_W'(
-      (block_s17.epoch == lane_epoch) ?
-      ctrl_lane_cfg.arrival_threshold : lane_cfg_hold.arrival_threshold
-  ));
+  // s17 rising edge of F >= ARRIVAL_THRESH with Y >= ARRIVAL_THRESH, the
+  // threshold unsigned. The test on Y keeps the recovery of a bipolar
+  // double-MWD response from its negative lobe from counting as an arrival.
+  assign arrival_threshold_s17 = (block_s17.epoch == lane_epoch) ?
+      ctrl_lane_cfg.arrival_threshold : lane_cfg_hold.arrival_threshold;
+  assign threshold_s17 = $signed(CMP_W'(arrival_threshold_s17));
   assign above_s17 = CMP_W'(f_s17) >= threshold_s17;
   assign above_before_s17 = (block_s17.age == '0) ? (threshold_s17 <= 0) : above_q;
+  assign sum_above_s17 = CMP_W'(y_s17) >= threshold_s17;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,7 +314,7 @@ module kgl_hitdet
       arrival_s18 <= 1'b0;
     end else if (block_s17.kind == TOKEN_SAMPLE) begin
       above_q <= above_s17;
-      arrival_s18 <= above_s17 && !above_before_s17;
+      arrival_s18 <= above_s17 && !above_before_s17 && sum_above_s17;
     end
   end
 
@@ -320,6 +373,46 @@ module kgl_hitdet
     end
   end
 
+  // Time base steps. The count changes in the cycle after its step, so the
+  // step of this cycle is predicted from the phase of the last one.
+  always_comb begin
+    tick_phase = tick_phase_q + 1'b1;
+    if (ctrl_lane_time_count != time_count_q) begin
+      tick_phase = 2'd1;
+    end
+  end
+
+  assign tick = tick_phase == '0;
+
+  // Steps since the port cycle of the marker at the block stage, with the
+  // latest one a given number of cycles ago
+  function automatic logic [TICK_SINCE_W-1:0] steps_since_marker(input int unsigned latest);
+    return TICK_SINCE_W'((MARKER_STAGE - latest) / INSTANT_CYCLES + 1);
+  endfunction
+
+  always_comb begin
+    unique case (tick_phase)
+      2'd1: marker_ticks = steps_since_marker(1);
+      2'd2: marker_ticks = steps_since_marker(2);
+      2'd3: marker_ticks = steps_since_marker(3);
+      default: marker_ticks = steps_since_marker(INSTANT_CYCLES);
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_count_q <= '0;
+      tick_phase_q <= '0;
+      tick_past_q  <= '0;
+      run_past_q   <= '0;
+    end else begin
+      time_count_q <= ctrl_lane_time_count;
+      tick_phase_q <= tick_phase;
+      tick_past_q  <= {tick_past_q[0], tick};
+      run_past_q   <= {run_past_q[0], ctrl_lane_run};
+    end
+  end
+
   // Block step
   assign step = block_s18.kind == TOKEN_SAMPLE;
   assign marker = (block_s18.kind == TOKEN_ERROR) || (block_s18.kind == TOKEN_UNLOCK) ||
@@ -329,14 +422,22 @@ module kgl_hitdet
   // A fresh instant ends a drain only when it is the one the apply started
   assign settle_entry = step && fresh && (state_q != BLOCK_DISABLED) &&
       ((state_q != BLOCK_DRAIN) || (apply_done_q && (block_s18.epoch == lane_epoch)));
-  assign state_now = settle_entry ? BLOCK_SETTLE : state_q;
+  assign state_settle = settle_entry ? BLOCK_SETTLE : state_q;
+
+  // The commit is decided at the instant the controller took it in, and an
+  // idle block drains from that instant on
+  assign decide = step && (commit_q == COMMIT_WAIT) && (commit_wait_q == '0);
+  assign drain_now = decide && (state_settle == BLOCK_IDLE);
+  assign state_now = drain_now ? BLOCK_DRAIN : state_settle;
+  assign timed_now = !drain_now && drain_timed_q;
   assign baseline_now = !settle_entry && baseline_phase_q;
   assign windows_now = !settle_entry && windows_q;
   assign fill_now = settle_entry ? fill_q : fill_left_q;
   assign protected_now = protect_q != '0;
 
   // Arrival outcomes, in the specified order
-  assign run_arrival = step && arrival_s18 && ctrl_lane_run;
+  assign run_arrival = step && arrival_s18 && block_s18.run &&
+      (state_now != BLOCK_DISABLED) && (state_now != BLOCK_UNLOCKED);
   assign pileup_arrival = run_arrival &&
       ((state_now == BLOCK_BUSY) || ((state_now == BLOCK_IDLE) && protected_now));
   assign drain_arrival = run_arrival && ((state_now == BLOCK_DRAIN) || (state_now == BLOCK_SETTLE));
@@ -344,22 +445,41 @@ module kgl_hitdet
 
   assign quiet = ((state_now == BLOCK_IDLE) || ((state_now == BLOCK_SETTLE) && baseline_now)) &&
       !arrival_s18 && !protected_now && !over_s18;
-  assign dead_step = step && ctrl_lane_run && ((state_now == BLOCK_BUSY) ||
-      (state_now == BLOCK_SETTLE) || ((state_now == BLOCK_DRAIN) && !drain_timed_q));
-  assign dead_tick = ctrl_lane_run && (state_q == BLOCK_DRAIN) && drain_timed_q &&
-      (timer_q != '0) && (timer_q[1:0] == 2'b01);
+
+  // Dead time: instants of the run, and time base steps of the run in a drain
+  // while unlocked. A step is compared with the lock state after the same
+  // port cycle, which the ingress shows two cycles later.
+  assign dead_step = step && block_s18.run && ((state_now == BLOCK_BUSY) ||
+      (state_now == BLOCK_SETTLE) || ((state_now == BLOCK_DRAIN) && !timed_now));
+  assign dead_unlocked = tick_past_q[1] && run_past_q[1] && !ingress_hitdet_locked &&
+      (state_q == BLOCK_DRAIN) && !drain_timed_q && !apply_done_q;
+  assign dead_tick = (dead_tick_q[1] && !lock_found) || dead_unlocked;
+  assign dead_emit = dead_step || dead_tick || (dead_owed_q != '0);
+
+  // Dead time owed for steps before a drain was known, and for a step that
+  // met an instant
+  assign owed_add = ((start_marker_drain && ctrl_lane_run) ?
+      OWED_W'(start_ticks) + OWED_W'(tick && !ack_q) : '0) + OWED_W'(dead_step && dead_tick);
+  assign owed_take = !dead_step && !dead_tick && (dead_owed_q != '0);
 
   // Commit handshake
-  assign accept_step = step && ctrl_lane_commit && !commit_taken_q &&
+  assign accept_step = step && ctrl_lane_commit && (commit_q == COMMIT_NONE) &&
       ((state_now == BLOCK_IDLE) || (state_now == BLOCK_BUSY));
-  assign accept_unlocked = !step && !marker && ctrl_lane_commit &&
+  assign accept_unlocked = !step && !marker && ctrl_lane_commit && (commit_q == COMMIT_NONE) &&
+      !timed_q && !show_armed_q && (show_q == '0) &&
       ((state_q == BLOCK_DISABLED) || (state_q == BLOCK_UNLOCKED));
-  assign commit_due = commit_taken_q || accept_step;
+  assign lock_found = lock_check_q[1] && ingress_hitdet_locked;
   assign last_busy = step && (state_now == BLOCK_BUSY) && (busy_left_q == LENGTH_W'(1));
+  assign drain_after_hit = (commit_q == COMMIT_HIT) || (decide && (state_settle == BLOCK_BUSY));
   assign abandon = (block_s18.kind == TOKEN_ERROR) && (state_q == BLOCK_BUSY);
-  assign start_step_drain = step && commit_due &&
-      (((state_now == BLOCK_IDLE) && !open_hit) || last_busy);
-  assign start_timed_drain = accept_unlocked || (abandon && commit_taken_q);
+  assign abandon_leaving = (block_s18.kind == TOKEN_ERROR) && (leave_q != '0);
+  assign start_step_drain = drain_now || (last_busy && drain_after_hit);
+  assign start_marker_drain = marker &&
+      ((commit_q != COMMIT_NONE) || (abandon_leaving && (state_q == BLOCK_DRAIN)));
+  assign start_ticks = (commit_q != COMMIT_WAIT) ? marker_ticks :
+      (ack_q ? '0 : ((ack_ticks_q < marker_ticks) ? ack_ticks_q : marker_ticks));
+  assign timed_tick = timed_q && tick && !ack_q;
+  assign timed_apply = timed_tick && (drain_ticks_q == TICK_COUNT_W'(DRAIN_INSTANTS - 1));
   assign in_pick_range = (block_s18.seq - hit_seq_q) <= SEQ_W'(pick_offset_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -370,11 +490,21 @@ module kgl_hitdet
       fill_left_q <= '0;
       busy_left_q <= '0;
       protect_q <= '0;
-      commit_taken_q <= 1'b0;
+      commit_q <= COMMIT_NONE;
+      commit_wait_q <= '0;
       apply_done_q <= 1'b0;
       drain_timed_q <= 1'b0;
       timer_q <= '0;
+      timed_q <= 1'b0;
+      drain_ticks_q <= '0;
+      show_armed_q <= 1'b0;
+      show_q <= '0;
+      ack_ticks_q <= '0;
+      dead_tick_q <= '0;
+      lock_check_q <= '0;
+      dead_owed_q <= '0;
       apply_q <= 1'b0;
+      apply_timed_q <= 1'b0;
       ack_q <= 1'b0;
       clear_delay_q <= '0;
       leave_q <= '0;
@@ -385,26 +515,65 @@ module kgl_hitdet
       ack_q <= accept_step || accept_unlocked;
       clear_delay_q <= {clear_delay_q[1:0], apply_q};
 
-      // Apply timer
-      apply_q <= timer_q == TIMER_W'(1);
+      // Apply at the end of the step timer or at the last time base step
+      apply_q <= (timer_q == TIMER_W'(1)) || timed_apply;
       if (timer_q != '0) begin
         timer_q <= timer_q - 1'b1;
       end
-      if (timer_q == TIMER_W'(1)) begin
-        apply_done_q <= 1'b1;
+      if ((timer_q == TIMER_W'(1)) || timed_apply) begin
+        apply_done_q  <= 1'b1;
+        apply_timed_q <= timed_apply;
+      end
+      if (timed_tick) begin
+        drain_ticks_q <= drain_ticks_q + 1'b1;
+      end
+      if (timed_apply) begin
+        timed_q <= 1'b0;
       end
 
-      // Hit record launch, one instant after the last busy step
-      if (leave_q != '0) begin
+      // Steps after the acknowledge cycle
+      if (ack_q) begin
+        ack_ticks_q <= '0;
+      end else if (tick && (ack_ticks_q != '1)) begin
+        ack_ticks_q <= ack_ticks_q + 1'b1;
+      end
+
+      // A drain taken without a lock shows from its first time base step on.
+      // The lock state after that step is seen two cycles later, and if the
+      // lane had locked by then after all, the commit waits for idle instead.
+      lock_check_q <= {lock_check_q[0], timed_tick && show_armed_q};
+      if (timed_tick && show_armed_q) begin
+        show_armed_q <= 1'b0;
+        show_q <= DRAIN_SHOW_DELAY;
+      end else if (show_q != '0) begin
+        show_q <= show_q - 1'b1;
+      end
+      if (show_q == SHOW_W'(1)) begin
+        state_q <= BLOCK_DRAIN;
+      end
+      if (lock_found) begin
+        show_q <= '0;
+        timed_q <= 1'b0;
+        commit_q <= COMMIT_WAIT;
+        commit_wait_q <= '0;
+      end
+
+      // Dead time
+      dead_tick_q <= {dead_tick_q[0], ctrl_lane_run && timed_tick};
+      dead_owed_q <= dead_owed_q + owed_add - OWED_W'(owed_take);
+
+      // Hit record launch, at the step of instant a + Heff. A tag error
+      // inside that instant still abandons the hit.
+      if (abandon_leaving) begin
+        leave_q <= '0;
+      end else if (leave_q != '0) begin
         leave_q <= leave_q - 1'b1;
       end
 
       if (marker) begin
         unique case (block_s18.kind)
           TOKEN_ERROR: begin
-            if (state_q == BLOCK_BUSY) begin
-              state_q <= commit_taken_q ? BLOCK_DRAIN : BLOCK_UNLOCKED;
-            end else if ((state_q != BLOCK_DRAIN) || apply_done_q) begin
+            if ((state_q != BLOCK_DRAIN) || apply_done_q) begin
               state_q <= BLOCK_UNLOCKED;
               apply_done_q <= 1'b0;
             end
@@ -425,7 +594,13 @@ module kgl_hitdet
           protect_q <= protect_q - 1'b1;
         end
         if (accept_step) begin
-          commit_taken_q <= 1'b1;
+          commit_q <= COMMIT_WAIT;
+          commit_wait_q <= COMMIT_WAIT_W'(COMMIT_DECIDE_STEPS - 1);
+        end else if ((commit_q == COMMIT_WAIT) && (commit_wait_q != '0)) begin
+          commit_wait_q <= commit_wait_q - 1'b1;
+        end
+        if (decide && (state_settle == BLOCK_BUSY)) begin
+          commit_q <= COMMIT_HIT;
         end
         unique case (state_now)
           BLOCK_IDLE: begin
@@ -471,19 +646,30 @@ module kgl_hitdet
         state_q <= BLOCK_IDLE;
       end
 
-      // Drain starts, after the state updates above
+      // Drain starts, after the state updates above. A commit that meets a
+      // tag error drains by time base steps, counted from the later of the
+      // acknowledge and the port cycle of the error. That includes a drain
+      // that was to start with the instant the error broke.
       if (start_step_drain) begin
         state_q <= BLOCK_DRAIN;
-        timer_q <= TIMER_W'(DRAIN_STEP_DELAY);
+        timer_q <= drain_now ? TIMER_W'(DRAIN_NOW_DELAY) : TIMER_W'(DRAIN_NEXT_DELAY);
         drain_timed_q <= 1'b0;
         apply_done_q <= 1'b0;
-        commit_taken_q <= 1'b0;
-      end else if (start_timed_drain) begin
+        commit_q <= COMMIT_NONE;
+      end else if (start_marker_drain) begin
         state_q <= BLOCK_DRAIN;
-        timer_q <= TIMER_W'(DRAIN_TIMED_DELAY);
+        timer_q <= '0;
+        timed_q <= 1'b1;
+        drain_ticks_q <= TICK_COUNT_W'(start_ticks) + TICK_COUNT_W'(tick && !ack_q);
         drain_timed_q <= 1'b1;
         apply_done_q <= 1'b0;
-        commit_taken_q <= 1'b0;
+        commit_q <= COMMIT_NONE;
+      end else if (accept_unlocked) begin
+        timed_q <= 1'b1;
+        drain_ticks_q <= '0;
+        show_armed_q <= 1'b1;
+        drain_timed_q <= 1'b1;
+        apply_done_q <= 1'b0;
       end
     end
   end
@@ -522,7 +708,9 @@ module kgl_hitdet
     if (!rst_n) begin
       final_valid_q <= '0;
     end else begin
-      final_valid_q <= {final_valid_q[FINAL_STAGES-1:1], leave_q == LEAVE_W'(1)};
+      final_valid_q <= {
+        final_valid_q[FINAL_STAGES-1:1], (leave_q == LEAVE_W'(1)) && !abandon_leaving
+      };
     end
   end
 
@@ -667,9 +855,9 @@ module kgl_hitdet
       opened_event_q <= open_hit;
       pileup_event_q <= pileup_step || recount_due;
       recount_pending_q <= pileup_step && recount_due;
-      drain_event_q <= drain_arrival || abandon;
+      drain_event_q <= drain_arrival || abandon || abandon_leaving;
       no_time_event_q <= final_valid_q[FINAL_STAGES] && drop_no_time;
-      dead_event_q <= dead_step || dead_tick;
+      dead_event_q <= dead_emit;
     end
   end
 
@@ -685,7 +873,10 @@ module kgl_hitdet
   assign lane_ctrl_idle = (state_q != BLOCK_BUSY) && (leave_q == '0) && (final_valid_q == '0);
   assign lane_ctrl_commit_ack = ack_q;
   assign lane_ctrl_apply = apply_q;
-  assign hitdet_ingress_clear = clear_delay_q[2];
+
+  // The clear meets channel 0 of the first instant after a step drain, and
+  // the sample that was on the port in the apply cycle after a timed drain
+  assign hitdet_ingress_clear = apply_timed_q ? clear_delay_q[0] : clear_delay_q[2];
 
   // Fields this module does not read
   assign cfg_unused = ctrl_lane_cfg ^ lane_cfg_hold;

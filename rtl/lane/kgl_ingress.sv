@@ -1,9 +1,9 @@
 // Lane ingress.
 // The sequencer locks on a valid tag-0 sample, checks the tag rotation and
 // numbers the instants. Every sample leaves as a token that carries its
-// instant number, its age since the last clear and the configuration epoch
-// it started in. Pedestal, gain, overrange and stuck detection follow, and x
-// leaves at stage 5.
+// instant number, its age since the last clear, the configuration epoch it
+// started in and the run bit of the cycle it arrived in. Pedestal, gain,
+// overrange and stuck detection follow, and x leaves at stage 5.
 module kgl_ingress
   import kgl_pkg::*;
   import kgl_lane_pkg::*;
@@ -19,12 +19,14 @@ module kgl_ingress
     input logic [1:0] lane_tag,
     input logic lane_valid,
     input kgl_count_t ctrl_lane_time_count,
+    input logic ctrl_lane_run,
 
     // Configuration, the copy held for instants before the last apply
     input kgl_lane_cfg_t ctrl_lane_cfg,
     input kgl_lane_cfg_t lane_cfg_hold,
     input logic lane_epoch,
     input logic hitdet_ingress_clear,
+    output logic ingress_hitdet_locked,
 
     // Samples to the MWD
     output kgl_lane_token_t ingress_mwd_token_s4,
@@ -55,6 +57,7 @@ module kgl_ingress
 
   // Input register
   logic in_valid_q;
+  logic in_run_q;
   logic [1:0] in_tag_q;
   logic [SAMPLE_WIDTH-1:0] in_sample_q;
   kgl_count_t in_time_q;
@@ -117,6 +120,7 @@ module kgl_ingress
     in_tag_q    <= lane_tag;
     in_sample_q <= lane_sample;
     in_time_q   <= ctrl_lane_time_count;
+    in_run_q    <= ctrl_lane_run;
   end
 
   // Lock and tag check
@@ -234,6 +238,7 @@ module kgl_ingress
       token_s2.epoch <= start_instant ? lane_epoch : instant_epoch_q;
       token_s2.age <= age_next;
       token_s2.seq <= seq_next;
+      token_s2.run <= in_run_q;
       token_s2.overrange <= 1'b0;
       token_s2.stuck <= 1'b0;
       ingress_ctrl_tag_error <= tag_error;
@@ -336,6 +341,7 @@ module kgl_ingress
     x_s5 <= x_full_s4[X_W-1:0];
   end
 
+  assign ingress_hitdet_locked = lock_q == LOCK_ON;
   assign ingress_mwd_token_s4 = token_s4;
   assign ingress_mwd_token_s5 = token_s5;
   assign ingress_mwd_x_s5 = x_s5;

@@ -68,6 +68,7 @@ module kgl_lane
   logic ingress_ctrl_tag_error;
   logic ingress_ctrl_overrange;
   logic ingress_ctrl_stuck_event;
+  logic ingress_hitdet_locked;
 
   // MWD
   kgl_lane_token_t mwd_lane_token_s15;
@@ -106,8 +107,8 @@ module kgl_lane
   logic hitdet_ctrl_no_time;
   logic hitdet_ctrl_dead_time;
 
-  // Snapshot side, not built yet
-  logic [SNAP_ADDR_W+2:0] snapshot_unused;
+  // Snapshots
+  logic snapshot_ctrl_drop;
 
   // The controller copies shadow to active in the cycle after the apply
   // pulse, so the old configuration is still on ctrl_lane_cfg when it is held.
@@ -134,10 +135,12 @@ module kgl_lane
       .lane_tag                (lane_tag),
       .lane_valid              (lane_valid),
       .ctrl_lane_time_count    (ctrl_lane_time_count),
+      .ctrl_lane_run           (ctrl_lane_run),
       .ctrl_lane_cfg           (ctrl_lane_cfg),
       .lane_cfg_hold           (cfg_hold_q),
       .lane_epoch              (epoch_q),
       .hitdet_ingress_clear    (hitdet_ingress_clear),
+      .ingress_hitdet_locked   (ingress_hitdet_locked),
       .ingress_mwd_token_s4    (ingress_mwd_token_s4),
       .ingress_mwd_token_s5    (ingress_mwd_token_s5),
       .ingress_mwd_x_s5        (ingress_mwd_x_s5),
@@ -223,10 +226,12 @@ module kgl_lane
       .lane_cfg_hold            (cfg_hold_q),
       .lane_epoch               (epoch_q),
       .ctrl_lane_run            (ctrl_lane_run),
+      .ctrl_lane_time_count     (ctrl_lane_time_count),
       .ctrl_lane_commit         (ctrl_lane_commit),
       .lane_ctrl_commit_ack     (lane_ctrl_commit_ack),
       .lane_ctrl_apply          (lane_ctrl_apply),
       .hitdet_ingress_clear     (hitdet_ingress_clear),
+      .ingress_hitdet_locked    (ingress_hitdet_locked),
       .mwd_lane_token_s15       (mwd_lane_token_s15),
       .mwd_lane_y_s15           (mwd_lane_y_s15),
       .shaper_lane_over_s16     (shaper_lane_over_s16),
@@ -270,15 +275,32 @@ module kgl_lane
     lane_ctrl_events.tag_error = ingress_ctrl_tag_error;
     lane_ctrl_events.overrange = {2'b00, ingress_ctrl_overrange};
     lane_ctrl_events.stuck_event = ingress_ctrl_stuck_event;
-    lane_ctrl_events.snapshot_drop = 1'b0;
+    lane_ctrl_events.snapshot_drop = snapshot_ctrl_drop;
   end
 
-  // Snapshot ring and packet buffer come later, the read side stays empty
-  assign lane_egress_snap_valid = 1'b0;
-  assign lane_egress_snap_desc = '0;
-  assign lane_egress_snap_data = '0;
-  assign snapshot_unused = {
-    ctrl_lane_snapshot_enable, egress_lane_snap_pop, egress_lane_snap_read, egress_lane_snap_address
-  };
+  kgl_snapshot #(
+      .SAMPLE_WIDTH(SAMPLE_WIDTH)
+  ) u_snapshot (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .lane_sample              (lane_sample),
+      .lane_tag                 (lane_tag),
+      .lane_valid               (lane_valid),
+      .ctrl_lane_time_count     (ctrl_lane_time_count),
+      .ctrl_lane_cfg            (ctrl_lane_cfg),
+      .ctrl_lane_snapshot_enable(ctrl_lane_snapshot_enable),
+      .ingress_mwd_token_s4     (ingress_mwd_token_s4),
+      .hitdet_cft_search_start  (hitdet_cft_search_start),
+      .hitdet_cft_search_seq    (hitdet_cft_search_seq),
+      .lane_ctrl_state          (lane_ctrl_state),
+      .lane_build_hit_valid     (lane_build_hit_valid),
+      .snapshot_ctrl_drop       (snapshot_ctrl_drop),
+      .lane_egress_snap_valid   (lane_egress_snap_valid),
+      .lane_egress_snap_desc    (lane_egress_snap_desc),
+      .egress_lane_snap_pop     (egress_lane_snap_pop),
+      .egress_lane_snap_read    (egress_lane_snap_read),
+      .egress_lane_snap_address (egress_lane_snap_address),
+      .lane_egress_snap_data    (lane_egress_snap_data)
+  );
 
 endmodule

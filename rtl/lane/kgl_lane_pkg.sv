@@ -28,13 +28,28 @@ package kgl_lane_pkg;
   localparam int unsigned LENGTH_W = 8;
 
   // The block step of instant n is in cycle 21 after its channel-0 sample
-  // reaches the lane. A drain that starts after step n applies two cycles
-  // before channel 0 of instant n + 33 reaches the lane, and a drain taken
-  // without a lock applies after the same 32 instants counted in cycles.
+  // reaches the lane, and a marker from the port reaches the block stage 18
+  // cycles after it was on the port.
   localparam int unsigned BLOCK_STAGE = 21;
-  localparam int unsigned DRAIN_STEP_DELAY = INSTANT_CYCLES * (DRAIN_INSTANTS + 1) - BLOCK_STAGE - 3;
-  localparam int unsigned DRAIN_TIMED_DELAY = INSTANT_CYCLES * DRAIN_INSTANTS - 1;
+  localparam int unsigned MARKER_STAGE = BLOCK_STAGE - 3;
+
+  // A commit taken at the block step of instant n is acknowledged in the
+  // next cycle, and the controller takes it at the end of that cycle. The
+  // first channel 3 on the port after that belongs to instant n + 5, so that
+  // instant decides the commit.
+  localparam int unsigned COMMIT_DECIDE_STEPS = (BLOCK_STAGE + 2) / INSTANT_CYCLES;
+  localparam int unsigned COMMIT_WAIT_W = 3;
+
+  // A drain that starts at step n applies two cycles before channel 0 of
+  // instant n + 32 reaches the lane, or of n + 33 when it starts after the
+  // last busy instant n.
+  localparam int unsigned DRAIN_NOW_DELAY = INSTANT_CYCLES * DRAIN_INSTANTS - BLOCK_STAGE - 3;
+  localparam int unsigned DRAIN_NEXT_DELAY = DRAIN_NOW_DELAY + INSTANT_CYCLES;
   localparam int unsigned TIMER_W = 7;
+
+  // A drain without a lock counts time base steps
+  localparam int unsigned TICK_COUNT_W = 6;
+  localparam int unsigned TICK_SINCE_W = 3;
 
   typedef enum logic [2:0] {
     TOKEN_NONE    = 3'd0,
@@ -51,6 +66,7 @@ package kgl_lane_pkg;
     logic epoch;
     logic [AGE_W-1:0] age;
     logic [SEQ_W-1:0] seq;
+    logic run;
     logic overrange;
     logic stuck;
   } kgl_lane_token_t;

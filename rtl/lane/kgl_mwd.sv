@@ -96,7 +96,7 @@ module kgl_mwd
   logic [INV_TAU_W-1:0] inv_tau2_s11;
   logic double_s14;
   kgl_lane_cfg_t cfg_unused;
-  logic [1:0] token_flags_unused;
+  logic [2:0] token_flags_unused;
   logic [WINDOW_W-1:0] m1_s4;
   logic [WINDOW_W-1:0] m2_s9;
   logic [WINDOW_W-1:0] length_s14;
@@ -350,7 +350,9 @@ module kgl_mwd
 
   // Only the filter fields of the two configurations are read here
   assign cfg_unused = ctrl_lane_cfg ^ lane_cfg_hold;
-  assign token_flags_unused = {ingress_mwd_token_s4.overrange, ingress_mwd_token_s4.stuck};
+  assign token_flags_unused = {
+    ingress_mwd_token_s4.run, ingress_mwd_token_s4.overrange, ingress_mwd_token_s4.stuck
+  };
 
   assign mwd_lane_token_s15 = token_q[15];
   assign mwd_lane_y_s15 = y_s15;

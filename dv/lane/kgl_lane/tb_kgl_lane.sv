@@ -1,0 +1,711 @@
+// Lane testbench: one kgl_lane against the C model, directed cases and random runs
+module tb_kgl_lane #(
+    parameter int unsigned SAMPLE_WIDTH = 14,
+    parameter string TOP_NAME = "tb_kgl_lane",
+    parameter string SUITE = "directed"
+);
+  import kgl_pkg::*;
+  import kgl_lane_tb_pkg::*;
+
+  localparam real HALF_PERIOD_NS = 1.111;
+  localparam real RESET_EDGE_NS = 0.2;
+  localparam longint CYCLE_LIMIT = 64'd30_000_000;
+
+  // Generator seeds of the directed cases
+  localparam int SEED_SWEEP = 11;
+  localparam int SEED_WINDOWS = 21;
+  localparam int SEED_DRIFT = 31;
+  localparam int SEED_PILEUP = 41;
+  localparam int SEED_PAIRS = 51;
+  localparam int SEED_FAULTS = 61;
+  localparam int SEED_CHANGE = 71;
+  localparam int SEED_RESET = 81;
+  localparam int SEED_WRAP = 91;
+
+  // Run lengths in instants
+  localparam int SWEEP_PULSES = 19;
+  localparam int SWEEP_SPACING = 400;
+  localparam int SWEEP_FIRST = 200;
+  localparam int WINDOW_INSTANTS = 8000;
+  localparam int DRIFT_INSTANTS = 30000;
+  localparam int POISSON_INSTANTS = 6000;
+  localparam int PAIR_SPACING = 400;
+  localparam int RANDOM_INSTANTS = 100000;
+
+  // Pulse sizes as fractions of full scale
+  localparam real SMALL = 0.3;
+  localparam real LARGE = 0.5;
+  localparam real BELOW_THRESHOLD = 0.025;
+  localparam int NO_TIME_THRESHOLD = 150;
+  localparam longint WRAP_MARGIN = 2500;
+  localparam int STUCK_LIMIT = 12;
+  localparam int RUN_EDGE_INSTANTS = 3;
+
+  logic clk = 1'b0;
+  longint cycles = 0;
+  lane_env env;
+
+  always #(HALF_PERIOD_NS) clk = ~clk;
+
+  kgl_lane_tb_if bus (.clk(clk));
+
+  kgl_lane #(
+      .SAMPLE_WIDTH(SAMPLE_WIDTH)
+  ) u_kgl_lane (
+      .clk                      (clk),
+      .rst_n                    (bus.rst_n),
+      .lane_sample              (bus.lane_sample[SAMPLE_WIDTH-1:0]),
+      .lane_tag                 (bus.lane_tag),
+      .lane_valid               (bus.lane_valid),
+      .ctrl_lane_time_count     (bus.ctrl_lane_time_count),
+      .ctrl_lane_run            (bus.ctrl_lane_run),
+      .ctrl_lane_snapshot_enable(bus.ctrl_lane_snapshot_enable),
+      .ctrl_lane_cfg            (bus.ctrl_lane_cfg),
+      .ctrl_lane_commit         (bus.ctrl_lane_commit),
+      .lane_ctrl_commit_ack     (bus.lane_ctrl_commit_ack),
+      .lane_ctrl_apply          (bus.lane_ctrl_apply),
+      .ctrl_lane_walk_write     (bus.ctrl_lane_walk_write),
+      .ctrl_lane_walk_index     (bus.ctrl_lane_walk_index),
+      .ctrl_lane_walk_data      (bus.ctrl_lane_walk_data),
+      .lane_ctrl_walk_data      (bus.lane_ctrl_walk_data),
+      .lane_ctrl_state          (bus.lane_ctrl_state),
+      .lane_ctrl_stuck          (bus.lane_ctrl_stuck),
+      .lane_ctrl_baseline_valid (bus.lane_ctrl_baseline_valid),
+      .lane_ctrl_idle           (bus.lane_ctrl_idle),
+      .lane_ctrl_events         (bus.lane_ctrl_events),
+      .lane_build_hit_valid     (bus.lane_build_hit_valid),
+      .lane_build_hit           (bus.lane_build_hit),
+      .lane_egress_snap_valid   (bus.lane_egress_snap_valid),
+      .lane_egress_snap_desc    (bus.lane_egress_snap_desc),
+      .egress_lane_snap_pop     (bus.egress_lane_snap_pop),
+      .egress_lane_snap_read    (bus.egress_lane_snap_read),
+      .egress_lane_snap_address (bus.egress_lane_snap_address),
+      .lane_egress_snap_data    (bus.lane_egress_snap_data)
+  );
+
+  // Isolated pulses from 5% to 95% of full scale
+
+  task automatic case_iso_sweep(int rounds, string record_prefix);
+    string options[$];
+    lane_settings settings;
+    int arguments;
+    env.begin_case("iso_sweep", SEED_SWEEP, "iso_sweep", options);
+    settings = env.base_settings();
+    settings.control(1'b1, 1'b0, 1'b0, 1'b1);
+
+    // the measured run keeps the samples going through the lock, as a scanner does
+    if (record_prefix != "") begin
+      env.lock_gap = 1'b0;
+      env.codes_file = $fopen({record_prefix, ".codes"}, "w");
+      env.hits_file = $fopen({record_prefix, ".hits"}, "w");
+      env.model_hits_file = $fopen({record_prefix, ".model.hits"}, "w");
+      $fdisplay(env.codes_file, "# tb_kgl_lane preset=iso_sweep seed=%0d blocks=1 width=%0d",
+                SEED_SWEEP, SAMPLE_WIDTH);
+      $fdisplay(env.codes_file, "# pedestal %0d %0d %0d %0d", env.pedestal[0], env.pedestal[1],
+                env.pedestal[2], env.pedestal[3]);
+      $fdisplay(env.hits_file, "# block channel instant time energy");
+      $fdisplay(env.model_hits_file, "# block channel instant time energy");
+    end
+    env.load_walk(1'b0);
+    env.enable(settings);
+    env.run_until(SWEEP_FIRST + rounds * SWEEP_PULSES * SWEEP_SPACING);
+    env.finish_case();
+    env.expect_model("hits plus drain losses", env.model_hits_total + env.model_count(
+                     COUNT_DRAIN_LOSS), rounds * SWEEP_PULSES);
+    env.expect_model("pile-up count", env.model_count(COUNT_PILEUP), 0);
+    env.expect_model("no-time count", env.model_count(COUNT_NO_TIME), 0);
+
+    if (record_prefix != "") begin
+      env.lock_gap = 1'b1;
+      $fclose(env.codes_file);
+      $fclose(env.hits_file);
+      $fclose(env.model_hits_file);
+      env.codes_file = 0;
+      env.hits_file = 0;
+      env.model_hits_file = 0;
+      arguments = $fopen({record_prefix, ".args"}, "w");
+      $fdisplay(arguments, "--clear %0d", env.clear_instant);
+      $fclose(arguments);
+      arguments = $fopen({record_prefix, ".config"}, "w");
+      settings.write_registers(arguments);
+      $fclose(arguments);
+    end
+  endtask
+
+  // Poisson pulses at one window setting
+
+  task automatic case_windows(string name, bit double_mwd, int m1, int m2, int length, int gap,
+                              int delay);
+    string options[$] = '{"rate=0", "rate.0=900000"};
+    lane_settings settings;
+    env.begin_case(name, SEED_WINDOWS, "poisson_8m", options);
+    settings = env.base_settings();
+    settings.control(1'b1, double_mwd, 1'b0, 1'b0);
+    settings.windows(m1, m2, length, gap);
+    settings.cft(delay, DEFAULT_FRACTION, SAMPLE_WIDTH);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.run_instants(WINDOW_INSTANTS);
+    env.finish_case();
+    env.expect_model("hits present", int'(env.model_hits_total > 0), 1);
+  endtask
+
+  task automatic case_drift();
+    string options[$] = '{"rate=0", "rate.0=300000"};
+    lane_settings settings;
+    env.begin_case("baseline_drift", SEED_DRIFT, "baseline_drift", options);
+    settings = env.base_settings();
+    settings.baseline(2);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.run_instants(DRIFT_INSTANTS);
+    env.finish_case();
+    env.expect_model("hits present", int'(env.model_hits_total > 0), 1);
+  endtask
+
+  // Second pulse inside the first one's CFT search range
+
+  task automatic case_pileup_pairs();
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    int pairs = 0;
+    int timed;
+    env.begin_case("pileup_cft_pairs", SEED_PAIRS, "iso_sweep", options);
+    settings = env.base_settings();
+    settings.cft(8, DEFAULT_FRACTION, SAMPLE_WIDTH);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    for (int spacing = PAIR_RESOLUTION; spacing <= PAIR_RESOLUTION + 3; spacing++) begin
+      env.pulse(pairs * PAIR_SPACING, SMALL, 0.3, 0.4);
+      env.pulse(pairs * PAIR_SPACING + spacing, LARGE, 0.7, 0.4);
+      pairs++;
+      env.pulse(pairs * PAIR_SPACING, LARGE, 0.5, 0.8);
+      env.pulse(pairs * PAIR_SPACING + spacing, SMALL, 0.5, 0.2);
+      pairs++;
+    end
+    env.run_until(int'(env.origin) + pairs * PAIR_SPACING);
+    env.finish_case();
+    timed = env.model_hits_total + env.model_count(COUNT_NO_TIME);
+    env.expect_model("hits plus no-time drops", timed, pairs);
+    env.expect_model("pile-up count", env.model_count(COUNT_PILEUP), pairs);
+  endtask
+
+  task automatic case_pileup_poisson();
+    string options[$];
+    lane_settings settings;
+    env.begin_case("pileup_cft_poisson", SEED_PILEUP, "pileup_cft", options);
+    settings = env.base_settings();
+    settings.cft(6, DEFAULT_FRACTION, SAMPLE_WIDTH);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.run_instants(POISSON_INSTANTS);
+    env.finish_case();
+    env.expect_model("pile-up present", int'(env.model_count(COUNT_PILEUP) > 0), 1);
+  endtask
+
+  // Pairs whose second arrival is 2 instants before to 2 after the end of busy
+
+  task automatic case_straddle(bit reject);
+    string options[$] = '{"rate=0", "sigma=0"};
+    lane_settings settings;
+    int heff;
+    int pair = 0;
+    int hits = 0;
+    int pileups = 0;
+    env.begin_case(reject ? "busy_end_reject" : "busy_end", SEED_PAIRS, "iso_sweep", options);
+    settings = env.base_settings();
+    settings.control(1'b1, 1'b0, reject, 1'b0);
+    settings.windows(16, 8, 16, 4);
+    settings.holdoff(24);
+    heff = settings.heff();
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    for (int offset = -2; offset <= 2; offset++) begin
+      env.pulse(pair * PAIR_SPACING, SMALL, 0.4, 0.3);
+      env.pulse(pair * PAIR_SPACING + heff + offset, SMALL, 0.4, 0.3);
+      pair++;
+      if (offset < 0) begin
+        pileups += reject ? 2 : 1;
+        hits += reject ? 0 : 1;
+      end else begin
+        hits += 2;
+      end
+    end
+    env.run_until(int'(env.origin) + pair * PAIR_SPACING);
+    env.finish_case();
+    env.expect_model("hits", env.model_hits_total, hits);
+    env.expect_model("pile-up count", env.model_count(COUNT_PILEUP), pileups);
+  endtask
+
+  // Pairs one instant below and at the effective hold-off
+
+  task automatic case_holdoff(string name, bit double_mwd, int m1, int m2, int length, int gap,
+                              int delay, int holdoff);
+    string options[$] = '{"rate=0", "sigma=0"};
+    lane_settings settings;
+    int heff;
+    env.begin_case(name, SEED_PAIRS, "iso_sweep", options);
+    settings = env.base_settings();
+    settings.control(1'b1, double_mwd, 1'b0, 1'b0);
+    settings.windows(m1, m2, length, gap);
+    settings.cft(delay, DEFAULT_FRACTION, SAMPLE_WIDTH);
+    settings.holdoff(holdoff);
+    heff = settings.heff();
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    env.pulse(0, SMALL, 0.3, 0.6);
+    env.pulse(heff - 1, LARGE, 0.6, 0.3);
+    env.pulse(PAIR_SPACING, SMALL, 0.3, 0.6);
+    env.pulse(PAIR_SPACING + heff, LARGE, 0.6, 0.3);
+    env.run_until(int'(env.origin) + 2 * PAIR_SPACING);
+    env.finish_case();
+    env.expect_model("effective hold-off", kgl_dpi_heff(env.model, LANE), heff);
+    env.expect_model("hits", env.model_hits_total, 3);
+
+    // the end of the bipolar double-MWD response is an arrival of its own
+    if (!double_mwd) env.expect_model("pile-up count", env.model_count(COUNT_PILEUP), 1);
+  endtask
+
+  // Single MWD, m1 = 32, d = 4, G = 4, L = 16, H = 40, pulses at 0, 38 and 44
+
+  task automatic case_protection(bit reject);
+    string options[$] = '{"rate=0", "sigma=0"};
+    lane_settings settings;
+    env.begin_case(reject ? "protection_reject" : "protection", SEED_PAIRS, "iso_sweep", options);
+    settings = env.base_settings();
+    settings.control(1'b1, 1'b0, reject, 1'b0);
+    settings.windows(32, 8, 16, 4);
+    settings.cft(4, DEFAULT_FRACTION, SAMPLE_WIDTH);
+    settings.holdoff(40);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    env.pulse(0, SMALL, 0.5, 0.5);
+    env.pulse(38, SMALL, 0.2, 0.7);
+    env.pulse(44, LARGE, 0.7, 0.2);
+    env.run_until(int'(env.origin) + PAIR_SPACING);
+    env.finish_case();
+    env.expect_model("hits", env.model_hits_total, reject ? 0 : 1);
+    env.expect_model("pile-up count", env.model_count(COUNT_PILEUP), reject ? 3 : 2);
+    if (!reject) env.expect_model("pile-up flag", env.last_model_flags & 1, 1);
+  endtask
+
+  // A rejected hit and a protected arrival in the same instant count twice
+
+  task automatic case_reject_at_end();
+    string options[$] = '{"rate=0", "sigma=0"};
+    lane_settings settings;
+    int heff;
+    env.begin_case("reject_at_busy_end", SEED_PAIRS, "iso_sweep", options);
+    settings = env.base_settings();
+    settings.control(1'b1, 1'b0, 1'b1, 1'b0);
+    settings.windows(32, 8, 16, 4);
+    settings.cft(4, DEFAULT_FRACTION, SAMPLE_WIDTH);
+    heff = settings.heff();
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    env.pulse(0, SMALL, 0.5, 0.5);
+    env.pulse(heff - PAIR_RESOLUTION, SMALL, 0.2, 0.7);
+    env.pulse(heff, LARGE, 0.7, 0.2);
+    env.run_until(int'(env.origin) + PAIR_SPACING);
+    env.finish_case();
+    env.expect_model("hits", env.model_hits_total, 0);
+    env.expect_model("pile-up count", env.model_count(COUNT_PILEUP), 3);
+  endtask
+
+  // A pulse that triggers the block but no channel threshold
+
+  task automatic case_no_time();
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    env.begin_case("no_time", SEED_PAIRS, "iso_sweep", options);
+    settings = env.base_settings();
+    for (int c = 0; c < CHANNELS; c++) settings.threshold(c, NO_TIME_THRESHOLD);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    env.pulse(0, BELOW_THRESHOLD, 0.5, 0.5);
+    env.pulse(PAIR_SPACING, SMALL, 0.5, 0.5);
+    env.run_until(int'(env.origin) + 2 * PAIR_SPACING);
+    env.finish_case();
+    env.expect_model("no-time count", env.model_count(COUNT_NO_TIME), 1);
+    env.expect_model("hits", env.model_hits_total, 1);
+  endtask
+
+  // Tag errors in mid-traffic: a lost valid while busy, wrong tags at both ends of an instant
+
+  task automatic case_tag_errors();
+    string options[$] = '{"rate=0", "rate.0=600000"};
+    lane_settings settings;
+    env.begin_case("tag_errors", SEED_FAULTS, "poisson_8m", options);
+    settings = env.base_settings();
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.run_instants(1000);
+    env.set_origin();
+    env.pulse(0, LARGE, 0.5, 0.5);
+    env.tag_fault(10, 1, 1'b0, LOCK_GAP_CYCLES);
+    env.tag_fault(1500, 3, 1'b1, LOCK_GAP_CYCLES);
+    env.tag_fault(3000, 0, 1'b1, LOCK_GAP_CYCLES);
+    env.run_until(int'(env.origin) + 4500);
+    env.finish_case();
+    env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS), 3);
+    env.expect_model("drain loss present", int'(env.model_count(COUNT_DRAIN_LOSS) > 0), 1);
+  endtask
+
+  // Window changes in mid-traffic, the first one while a hit is open
+
+  task automatic case_window_change();
+    string options[$] = '{"rate=0", "rate.0=900000"};
+    lane_settings first;
+    lane_settings second;
+    lane_settings third;
+    int hits_before;
+    env.begin_case("window_change", SEED_CHANGE, "poisson_8m", options);
+    first  = env.base_settings();
+    second = env.base_settings();
+    second.control(1'b1, 1'b1, 1'b0, 1'b0);
+    second.windows(12, 20, 24, 8);
+    second.cft(5, 90, SAMPLE_WIDTH);
+    second.holdoff(60);
+    second.baseline(2);
+    third = env.base_settings();
+    third.windows(24, 8, 8, 2);
+    third.cft(3, 110, SAMPLE_WIDTH - 1);
+    third.holdoff(30);
+    third.baseline(4);
+    env.load_walk(1'b1);
+    env.enable(first);
+    env.run_instants(1500);
+    env.set_origin();
+    env.pulse(0, LARGE, 0.5, 0.5);
+    env.run_until(int'(env.origin) + 5);
+    env.commit(second);
+    env.run_instants(3000);
+    hits_before = env.model_hits_total;
+    env.commit(third);
+    env.run_instants(3000);
+    env.finish_case();
+    env.expect_model("hits after the last change", int'(env.model_hits_total > hits_before), 1);
+  endtask
+
+  task automatic case_overrange();
+    string options[$] = '{"rate=0", "rate.0=900000"};
+    lane_settings settings;
+    env.begin_case("overrange", SEED_FAULTS, "overrange", options);
+    settings = env.base_settings();
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    env.pulse(500, -1.0, 0.0, 0.0);
+    env.pulse(2500, 2.0, 1.0, 1.0);
+    env.run_until(int'(env.origin) + POISSON_INSTANTS);
+    env.finish_case();
+    env.expect_model("overrange present", int'(env.model_count(COUNT_OVERRANGE) > 0), 1);
+  endtask
+
+  task automatic case_stuck();
+    string options[$] = '{"rate=0", "rate.0=600000"};
+    lane_settings settings;
+    env.begin_case("stuck", SEED_FAULTS, "poisson_8m", options);
+    settings = env.base_settings();
+    settings.stuck_limit(STUCK_LIMIT);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    env.stuck(1, 300, 1300, env.pedestal[1] + 37);
+    env.stuck(2, 2000, 2600, env.pedestal[2] - 5);
+    env.run_until(int'(env.origin) + 3500);
+    env.finish_case();
+    env.expect_model("stuck events", env.model_count(COUNT_STUCK_EVENTS), 2);
+  endtask
+
+  // Reset while a hit is open, with a valid tag-0 sample in the first cycle after it
+
+  task automatic case_reset();
+    string options[$] = '{"rate=0", "rate.0=900000"};
+    lane_settings settings;
+    env.begin_case("reset_mid_traffic", SEED_RESET, "poisson_8m", options);
+    settings = env.base_settings();
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.run_instants(2000);
+    env.set_origin();
+    env.pulse(0, LARGE, 0.5, 0.5);
+    env.run_until(int'(env.origin) + 6);
+    while ((env.stimulus_cycle - env.skew) % INSTANT_CYCLES != 0) env.step();
+    env.reset(1'b1);
+
+    // the walk table must survive, so it is not written again
+    env.enable(settings);
+    env.run_instants(3000);
+    env.finish_case();
+    env.expect_model("hits after reset", int'(env.model_hits_total > 0), 1);
+  endtask
+
+  // The run bit clears while a hit is open and again two instants after an
+  // arrival, and is set again two instants after another arrival
+
+  task automatic case_run_toggle();
+    string options[$] = '{"rate=0", "sigma=0"};
+    lane_settings settings;
+    env.begin_case("run_toggle", SEED_PAIRS, "iso_sweep", options);
+    settings = env.base_settings();
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    env.pulse(0, SMALL, 0.5, 0.5);
+    env.pulse(PAIR_SPACING, SMALL, 0.3, 0.3);
+    env.pulse(2 * PAIR_SPACING - RUN_EDGE_INSTANTS, SMALL, 0.7, 0.3);
+    env.pulse(3 * PAIR_SPACING, SMALL, 0.3, 0.7);
+    env.pulse(4 * PAIR_SPACING - RUN_EDGE_INSTANTS, SMALL, 0.7, 0.7);
+    env.run_until(int'(env.origin) + PAIR_RESOLUTION);
+    env.request_run(1'b0);
+    env.run_until(int'(env.origin) + 2 * PAIR_SPACING);
+    env.request_run(1'b1);
+    env.run_until(int'(env.origin) + 4 * PAIR_SPACING);
+    env.request_run(1'b0);
+    env.run_until(int'(env.origin) + 5 * PAIR_SPACING);
+    env.finish_case();
+    env.expect_model("hits", env.model_hits_total, 3);
+    env.expect_model("pile-up count", env.model_count(COUNT_PILEUP), 0);
+  endtask
+
+  // Lock on the first tag-0 sample after the enabling apply, and relock on the
+  // first one after a tag error, with no gap in the samples
+
+  task automatic case_lock_immediate();
+    string options[$] = '{"rate=0", "rate.0=900000"};
+    lane_settings settings;
+    env.begin_case("lock_without_gap", SEED_FAULTS, "poisson_8m", options);
+    env.lock_gap = 1'b0;
+    settings = env.base_settings();
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    env.tag_fault(1000, 2, 1'b0, 0);
+    env.run_until(int'(env.origin) + 2500);
+    env.finish_case();
+    env.lock_gap = 1'b1;
+  endtask
+
+  // Commits to an idle, locked block, one after the other
+
+  task automatic case_commit_idle();
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    lane_settings change;
+    env.begin_case("commit_idle_twice", SEED_PAIRS, "iso_sweep", options);
+    settings = env.base_settings();
+    change   = env.base_settings();
+    change.windows(24, 8, 8, 2);
+    change.baseline(4);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    for (int round = 0; round < 3; round++) begin
+      env.run_instants(300);
+      env.commit(round % 2 == 0 ? change : settings);
+      env.wait_idle();
+      env.set_origin();
+      env.pulse(0, SMALL, 0.4, 0.6);
+      env.run_instants(PAIR_SPACING);
+    end
+    env.finish_case();
+    env.expect_model("hits", env.model_hits_total, 3);
+  endtask
+
+  // A commit request starting in each of the four cycles of an instant, idle and busy
+
+  task automatic case_commit_phases();
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    lane_settings change;
+    env.begin_case("commit_pulse_phases", SEED_PAIRS, "iso_sweep", options);
+    settings = env.base_settings();
+    change   = env.base_settings();
+    change.windows(24, 8, 8, 2);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    for (int busy = 0; busy < 2; busy++) begin
+      for (int pulse_phase = 0; pulse_phase < INSTANT_CYCLES; pulse_phase++) begin
+        env.set_origin();
+        if (busy != 0) env.pulse(0, SMALL, 0.5, 0.5);
+        env.run_until(int'(env.origin) + 2 * PAIR_RESOLUTION);
+        env.commit_phase  = pulse_phase;
+        env.commit(pulse_phase % 2 == 0 ? change : settings);
+        env.run_cycles(COMMIT_SINGLE_WAIT);
+        if (env.commit_pending) begin
+          env.error($sformatf(
+                    "a commit request from phase %0d of the time base is not taken while %s",
+                    pulse_phase,
+                    (busy != 0) ? "busy" : "idle"
+                    ));
+        end
+        env.wait_idle();
+      end
+    end
+    env.commit_phase = 0;
+    env.finish_case();
+  endtask
+
+  task automatic case_time_wrap();
+    string options[$] = '{"rate=0", "rate.0=900000"};
+    lane_settings settings;
+    env.begin_case("time_wrap", SEED_WRAP, "poisson_8m", options);
+    settings = env.base_settings();
+    env.load_walk(1'b1);
+    env.load_time((longint'(1) << SAMPLE_COUNT_W) - WRAP_MARGIN);
+    env.enable(settings);
+    env.run_instants(POISSON_INSTANTS);
+    env.finish_case();
+    env.expect_model("count wrapped", int'(kgl_dpi_count(env.model) < 4 * WRAP_MARGIN), 1);
+  endtask
+
+  // Random settings and Poisson pulses on one seed
+
+  task automatic case_random(int seed);
+    string options[$];
+    lane_settings settings;
+    lane_settings change;
+    int gain_high;
+    void'($urandom(seed));
+    options.push_back("rate=0");
+    options.push_back($sformatf("rate.0=%0d", $urandom_range(100_000, 3_000_000)));
+    options.push_back($sformatf("skew.0=%0d", $urandom_range(0, 3)));
+    if (SAMPLE_WIDTH < 14) options.push_back("amplitude=uniform:0.2:0.95");
+    if ($urandom_range(0, 7) == 0) options.push_back("overrange=0.05:1.5");
+    env.begin_case($sformatf("random_%0d", seed), seed, "poisson_8m", options);
+
+    gain_high = ($urandom_range(0, 5) == 0) ? 65535 : 24000;
+    settings = random_settings(gain_high);
+    change = random_settings(gain_high);
+    env.load_walk(1'b1);
+    if ($urandom_range(0, 2) == 0) env.load_time((longint'(1) << SAMPLE_COUNT_W) - WRAP_MARGIN);
+    env.enable(settings);
+    env.set_origin();
+    if ($urandom_range(0, 2) == 0) begin
+      env.tag_fault($urandom_range(100, RANDOM_INSTANTS / 2), $urandom_range(0, 3), 1'($urandom),
+                    LOCK_GAP_CYCLES);
+    end
+    if ($urandom_range(0, 1) == 0) begin
+      env.run_instants($urandom_range(1000, RANDOM_INSTANTS / 2));
+      env.commit(change);
+    end
+    env.run_until(int'(env.origin) + RANDOM_INSTANTS);
+    env.finish_case();
+  endtask
+
+  function automatic lane_settings random_settings(int gain_high);
+    lane_settings settings = env.base_settings();
+    bit double_mwd = 1'($urandom);
+    int gap = ($urandom_range(0, 9) < 7) ? $urandom_range(0, 8) : $urandom_range(0, 63);
+    int holdoff;
+    case ($urandom_range(
+        0, 9
+    ))
+      0, 1: holdoff = $urandom_range(24, 80);
+      2: holdoff = $urandom_range(150, 255);
+      default: holdoff = 0;
+    endcase
+    settings.control(1'b1, double_mwd, 1'($urandom), 1'($urandom_range(0, 2) == 0));
+    settings.windows($urandom_range(2, 32), $urandom_range(2, 32), $urandom_range(2, 32), gap);
+    settings.cft($urandom_range(1, 8), $urandom_range(80, 140), SAMPLE_WIDTH - 2 + $urandom_range(
+                 0, 4));
+    settings.holdoff(holdoff);
+    settings.baseline($urandom_range(0, 4));
+    settings.arrival($urandom_range(120, 300));
+    settings.stuck_limit(($urandom_range(0, 4) == 0) ? $urandom_range(6, 40) : 0);
+    for (int c = 0; c < CHANNELS; c++) begin
+      settings.channel(c, env.pedestal[c], $urandom_range(12000, gain_high),
+                       INV_TAU_MATCHED + $urandom_range(0, 3000) - 1500,
+                       double_mwd ? $urandom_range(0, 3000) : 0, $urandom_range(30, 120));
+    end
+    return settings;
+  endfunction
+
+  task automatic run_directed();
+    case_iso_sweep(1, "");
+    case_windows("single_mwd_shortest", 1'b0, 2, 2, 2, 0, 1);
+    case_windows("single_mwd_longest", 1'b0, 32, 2, 32, 63, 8);
+    case_windows("double_mwd_shortest", 1'b1, 2, 2, 2, 0, 1);
+    case_windows("double_mwd_longest", 1'b1, 32, 32, 32, 63, 8);
+    case_drift();
+    case_pileup_pairs();
+    case_pileup_poisson();
+    case_straddle(1'b0);
+    case_straddle(1'b1);
+    case_holdoff("holdoff_h_single", 1'b0, 16, 8, 16, 4, 2, 50);
+    case_holdoff("holdoff_gap_single", 1'b0, 16, 8, 32, 30, 2, 0);
+    case_holdoff("holdoff_mwd_single", 1'b0, 32, 8, 8, 2, 8, 0);
+    case_holdoff("holdoff_h_double", 1'b1, 16, 16, 16, 4, 4, 80);
+    case_holdoff("holdoff_gap_double", 1'b1, 8, 8, 16, 20, 2, 0);
+    case_protection(1'b0);
+    case_protection(1'b1);
+    case_reject_at_end();
+    case_no_time();
+    case_tag_errors();
+    case_window_change();
+    case_overrange();
+    case_stuck();
+    case_reset();
+    case_time_wrap();
+    case_run_toggle();
+    case_lock_immediate();
+    case_commit_idle();
+    case_commit_phases();
+  endtask
+
+  initial begin
+    string suite;
+    string record_prefix;
+    int seed;
+    int rounds;
+    if (!$value$plusargs("suite=%s", suite)) suite = SUITE;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("record=%s", record_prefix)) record_prefix = "";
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
+    env = new(bus, SAMPLE_WIDTH, TOP_NAME);
+    env.verbose = $test$plusargs("verbose");
+
+    // A falling edge before the first clock edge, because the random initial
+    // value of rst_n may already be low and then nothing would reset
+    bus.rst_n = 1'b1;
+    #(RESET_EDGE_NS);
+    bus.rst_n = 1'b0;
+
+    case (suite)
+      "directed": run_directed();
+      "random": case_random(seed);
+      "sweep": case_iso_sweep(rounds, record_prefix);
+      default: begin
+        $display("FAIL %s: unknown suite %s", TOP_NAME, suite);
+        $fatal(1);
+      end
+    endcase
+
+    $display("%s: %0d hits checked, lane latency %0d to %0d cycles after the model", TOP_NAME,
+             env.total_hits, env.latency_low, env.latency_high);
+    $display("%-36s %14d %14s  %s", "hits not bit-exact to the C model", env.hit_errors, "0",
+             (env.hit_errors == 0 && env.total_hits > 0) ? "pass" : "FAIL");
+    if (env.passed()) begin
+      $display("PASS %s", TOP_NAME);
+    end else begin
+      $display("FAIL %s: %0d mismatches in %0d of %0d cases", TOP_NAME, env.total_errors,
+               env.cases_failed, env.cases_run);
+    end
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > CYCLE_LIMIT) begin
+      $display("FAIL %s: watchdog after %0d cycles", TOP_NAME, cycles);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,62 @@
+# Lane testbenches and the target 1 measurement, included from the top Makefile
+
+LANE_TB_DIR := dv/lane/kgl_lane
+LANE_TESTS += $(LANE_TB_DIR) dv/lane/kgl_lane_random dv/lane/kgl_lane_w12 dv/lane/kgl_lane_w16
+
+LANE_RTL := $(addprefix rtl/lane/,kgl_lane_pkg.sv kgl_ingress.sv kgl_mwd.sv kgl_shaper.sv \
+  kgl_cft.sv kgl_hitdet.sv kgl_snapshot.sv kgl_lane.sv)
+LANE_CHECKERS := $(addprefix dv/checkers/,kgl_lane_chk.sv kgl_hitdet_chk.sv kgl_mwd_chk.sv \
+  kgl_lane_bind.sv)
+
+# Files that the shared lists already name are left out here, so they can take
+# the lane over without a duplicate module.
+LANE_SOURCES = $(filter-out $(file < $(RTL_F)) $(file < $(DV_F)),$(LANE_RTL) $(LANE_CHECKERS))
+
+# Verilator compiles the .c files itself. The model is strict C99, so it comes
+# in as the library that model.mk builds, named by its absolute path because
+# Verilator links from its own build folder.
+LANE_C_SOURCES = $(WAVEGEN_DPI_SOURCES) $(LANE_TB_DIR)/kgl_lane_pulses.c
+LANE_LINK = $(LANE_SOURCES) $(LANE_C_SOURCES)
+LANE_VFLAGS = -CFLAGS $(WAVEGEN_DPI_CFLAGS) -CFLAGS -I$(abspath $(WAVEGEN_SOURCE_DIR)) \
+  $(abspath $(MODEL_LIBRARY))
+
+.SECONDEXPANSION:
+$(foreach test,$(notdir $(LANE_TESTS)),$(BUILD)/sim/$(test)/simv): $$(MODEL_LIBRARY)
+
+SRCS_kgl_lane = $(LANE_LINK)
+SRCS_kgl_lane_random = $(wildcard $(LANE_TB_DIR)/*.sv) $(LANE_LINK)
+SRCS_kgl_lane_w12 = $(SRCS_kgl_lane_random)
+SRCS_kgl_lane_w16 = $(SRCS_kgl_lane_random)
+VFLAGS_kgl_lane = $(LANE_VFLAGS)
+VFLAGS_kgl_lane_random = $(LANE_VFLAGS)
+VFLAGS_kgl_lane_w12 = $(LANE_VFLAGS)
+VFLAGS_kgl_lane_w16 = $(LANE_VFLAGS)
+PLUSARGS_kgl_lane = +suite=directed
+SEEDS_kgl_lane = 1
+SEEDS_kgl_lane_random = 1 2 3 4 5 6 7 8
+SEEDS_kgl_lane_w12 = 1
+SEEDS_kgl_lane_w16 = 1
+
+# Target 1: the isolated-pulse sweep through the lane, measured against the
+# double-precision chain. The run itself checks every hit against the C model.
+PYTHON ?= python3
+TARGET1_DIR = $(BUILD)/target1
+TARGET1_RECORD = $(TARGET1_DIR)/iso_sweep
+TARGET1_ROUNDS ?= 6
+TARGET1_SEED := 1
+
+.PHONY: target1
+target1: $(BUILD)/sim/kgl_lane/simv
+	@mkdir -p $(TARGET1_DIR)
+	@rm -f $(TARGET1_RECORD).*
+	@$(BUILD)/sim/kgl_lane/simv $(SIM_RUN_FLAGS) +verilator+seed+$(TARGET1_SEED) +suite=sweep \
+	  +rounds=$(TARGET1_ROUNDS) +record=$(TARGET1_RECORD) > $(TARGET1_DIR)/sim.log 2>&1; \
+	grep -E '^(case|MISMATCH)' $(TARGET1_DIR)/sim.log; echo; \
+	$(PYTHON) dv/pymodel/kgl_accuracy.py $(TARGET1_RECORD).codes $(TARGET1_RECORD).hits \
+	  --config $(TARGET1_RECORD).config $$(cat $(TARGET1_RECORD).args 2>/dev/null); \
+	accuracy=$$?; \
+	exact=$$(grep '^hits not bit-exact to the C model' $(TARGET1_DIR)/sim.log); \
+	if [ -n "$$exact" ]; then echo "$$exact"; \
+	else printf "%-36s %14s %14s  FAIL\n" "hits not bit-exact to the C model" none 0; fi; \
+	if [ $$accuracy -eq 0 ] && echo "$$exact" | grep -q ' pass$$'; then echo "PASS target1"; \
+	else echo "FAIL target1 (see $(TARGET1_DIR))"; exit 1; fi
