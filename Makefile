@@ -97,7 +97,7 @@ TESTS := $(UNIT_TESTS) $(LANE_TESTS) $(TOP_TESTS)
 # C reference model and waveform generator
 include dv/model/model.mk
 include dv/model/wavegen.mk
-MODEL_CHECKS := model-check wavegen-check
+MODEL_CHECKS := model-check wavegen-check target1
 SEEDS ?= 1 2 3
 
 # Failing tests kept in the suite, by top module name (see the README)
@@ -200,11 +200,17 @@ $(BUILD)/sim/%.pass: $$(@D)/simv FORCE
 	@! grep -qE '^FAIL|%Error|%Fatal' $(BUILD)/sim/$*.log
 	@touch $@
 
-# Self-tests of the C model and the generator
+# Self-tests of the C model and the generator, and the target 1 measurement
 $(BUILD)/sim/%-check.pass: FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
 	@$(MAKE) --no-print-directory $*-check > $(BUILD)/sim/$*-check.log 2>&1
+	@touch $@
+
+$(BUILD)/sim/target1.pass: $(BUILD)/sim/kgl_lane/simv FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@$(MAKE) --no-print-directory target1 > $(BUILD)/sim/target1.log 2>&1
 	@touch $@
 
 # Bounded proofs; each .sby file runs from the repository root
