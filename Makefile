@@ -91,7 +91,8 @@ ELAB_ITEMS := $(foreach config,$(ELAB_TOPS),$(call elab_stamp,$(config)):$(confi
 # prints "PASS <top>" and prints no error.
 UNIT_TESTS := $(sort $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 include dv/lane/lane.mk
-TOP_TESTS ?=
+include dv/top/top.mk
+TOP_TESTS ?= $(TOP_TESTS_ALL)
 TESTS := $(UNIT_TESTS) $(LANE_TESTS) $(TOP_TESTS)
 
 # C reference model and waveform generator
@@ -101,7 +102,9 @@ MODEL_CHECKS := model-check wavegen-check target1
 SEEDS ?= 1 2 3
 
 # Failing tests kept in the suite, by top module name (see the README)
-KNOWN_FAILS ?= tb_kgl_lane_random
+KNOWN_FAILS ?= tb_kgl_lane_random tb_kgl_top_reset tb_kgl_top_chain tb_kgl_top_pairs \
+  tb_kgl_top_time tb_kgl_top_static tb_kgl_top_target2 tb_kgl_top_backlog \
+  tb_kgl_top_holdoff32 tb_kgl_top_sweep_small
 TEST_TIMEOUT ?= 1200
 
 $(foreach test,$(TESTS),$(eval TEST_DIR_$(notdir $(test)) := $(test)))

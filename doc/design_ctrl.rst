@@ -43,6 +43,13 @@ block index picks one of those words. A register read therefore samples its
 register in the first access cycle, which is why a counter read returns the
 value from before an increment in that cycle.
 
+``TIME_LO`` and ``FRAME_NUMBER`` are the exception. The time base moves during
+the access, and a read must show the value of the cycle in which it completes. The time unit hands over the next count and frame number (the
+inputs of their flops), and the check cycle takes the read data from them. A
+``TIME_LO`` read latches bits 47:32 for ``TIME_HI`` from the same value. For
+example, a read whose check cycle has phase 3 returns the count after the step,
+and a read whose check cycle brings an accepted sync returns ``SYNC_VALUE``.
+
 .. list-table::
    :header-rows: 1
 
@@ -54,10 +61,11 @@ value from before an increment in that cycle.
      - capture ``paddr``, ``pwrite``, ``pwdata``, ``pstrb``
    * - access 1
      - ``ACCESS_DECODE``
-     - decode page, block and word, read every register file, latch ``TIME_HI``
+     - decode page, block and word, read every register file
    * - access 2
      - ``ACCESS_CHECK``
-     - static errors, final read multiplexer, start of a table access
+     - static errors, final read multiplexer, time base words, latch
+       ``TIME_HI``, start of a table access
    * - access 3
      - ``ACCESS_DONE``
      - ``pready``, ``pslverr``, and at the end of the cycle the write
@@ -154,9 +162,10 @@ Time base and frames
 The phase counts every cycle and the count takes ``count + 1`` when the phase
 wraps. We compute ``count + 1`` one cycle ahead because the count only moves
 every fourth cycle. An accepted sync loads ``SYNC_VALUE`` and restarts the
-phase at 0 at the end of the cycle in which it arrives. The merge horizon
-``count - 256`` is registered and goes to both admission and the merge, so it
-lags the count by one cycle.
+phase at 0 at the end of the cycle in which it arrives. The next cycle shows
+the loaded count with phase 0, and the count steps four cycles later. The
+merge horizon ``count - 256`` is registered and goes to both admission and the
+merge, so it lags the count by one cycle.
 
 The frame timer restarts when the run bit goes from 0 to 1. It counts count
 steps, and when ``FRAME_PERIOD`` of them have passed it raises the boundary
@@ -239,7 +248,8 @@ Checkers
      - ``pready`` only in the access phase and in its third cycle (later only
        for position and calibration accesses, and never past 64 cycles),
        ``pslverr`` only with ``pready``, no ``pready`` in reset or in the first
-       cycle after it, count steps of one, sync loads, horizon, commit offers
+       cycle after it, count steps of one, sync loads, ``TIME_LO`` reads that
+       show the count of the completion cycle, horizon, commit offers
        only to pending blocks and withdrawn after the ack, active copies that change only after an apply
        or a frame boundary, clamped windows, run-static settings that move
        only while idle with the run bit clear, a legal coincidence delay, the

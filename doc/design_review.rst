@@ -6,8 +6,10 @@ requirements and the plan. They worked concrete cases through it and reported
 only faults they could show. A second review of the plan added cases R1 to R6.
 Each row gives the failing case, its severity, the fix now in
 ``doc/interface.rst`` or the design, and the test or run that covers it. A
-cover entry marked *planned* names a test that does not exist yet or does not
-yet pass, so the case is not yet shown to be fixed.
+cover entry marked *planned* names a test that does not exist yet, and one
+marked *failing* names a test that exists but does not pass yet, so in both
+cases the fix is not yet shown to work. Rows R7 and R8 came from the tests
+themselves.
 
 .. list-table::
    :header-rows: 1
@@ -25,37 +27,39 @@ yet pass, so the case is not yet shown to be fixed.
      - high
      - One arrival detector per block, one outcome per arrival in a fixed
        order. Channel triggers only qualify channels.
-     - planned: lane test of pairs straddling the end of busy at -2 to +2
-       instants, and the arrival identity in ``kgl_lane_chk``
+     - ``tb_kgl_lane`` case ``straddle`` (offsets -2 to +2, flag and reject),
+       and the arrival identity in ``kgl_lane_chk``
    * - 2
      - With m1 = 32, L = 16, G = 12 and H = 24 a second pulse at 26 opens a
        hit before the first hit's pick at 28.
      - high
      - ``Heff = max(H, G + L + 1, m + d + 1)`` from the active settings.
-     - planned: lane test of pairs just below and above Heff, single and
+     - ``tb_kgl_lane`` case ``holdoff`` at the longest windows, single and
        double MWD
    * - 3
      - H = 240 plus the lane pipeline makes every single of the block late.
      - medium
      - Heff is at most 192 instants, and ``doc/design.rst`` gives the latency
        budget.
-     - planned: latency assertion in ``kgl_admit_chk``, top-level run at the
-       longest hold-off with 32 blocks
+     - failing: ``tb_kgl_top_holdoff32`` (32 blocks, longest hold-off, no late
+       drop); the budget is in ``doc/design.rst``
    * - 4
      - During a head refill the merge releases another block's later single
        first, or releases a head twice.
      - high
      - Head and prefetched second register per block, discard of results of
        popped blocks, hold while a non-empty block shows no head.
-     - planned: ``tb_kgl_merge`` backlog case, order assertion, formal order
-       proof at 4 blocks
+     - ``tb_kgl_merge`` backlog case, the order assertion in
+       ``kgl_merge_chk``, and ``make formal`` (order and release once at 4
+       blocks, bounded at depth 14)
    * - 5
      - A delayed pair whose original comes before the copy gets a time
        difference near -2D.
      - high
      - A is always the delayed single, and the difference is
        ``t(B) - t(A) - 64*DELAY``.
-     - planned: ``tb_kgl_coinc`` directed delayed pairs, model self-test
+     - ``tb_kgl_coinc`` delayed pairs with the original before and after the
+       copy, and the model self-test with hand-computed differences
    * - 6
      - A locked snapshot waits while the ring wraps onto it, and a later
        snapshot joins samples from before and after a writer stop.
@@ -69,39 +73,42 @@ yet pass, so the case is not yet shown to be fixed.
      - high
      - Sync only with the run bit clear and the chip idle, otherwise counted
        and ignored.
-     - planned: top-level sync test during a run, after the run with singles
-       in flight, and idle
+     - failing: ``tb_kgl_top_time`` (syncs during a run, with singles in
+       flight, and idle)
    * - 8
      - A missed sample or a window change leaves the running sums wrong for
        good.
      - high
      - Clear and settle after every relock and apply.
-     - planned: lane test with a tag error and a window change in mid-traffic
+     - ``tb_kgl_lane`` cases ``tag_errors`` and ``window_change``, checked
+       bit-exact after the clear
    * - 9
      - Changing D, W or the policy at a frame mark loses or duplicates pairs.
      - high
      - Coincidence settings and coarse offsets are run-static and refused
        with ``pslverr`` during a run.
-     - planned: top-level run-static write test
+     - failing: ``tb_kgl_top_static`` (its refused writes leave the output
+       identical, but its first run still differs from the model)
    * - 10
      - A coarse offset change at a commit puts a block's new singles behind
        its old ones in the buffer.
      - medium
      - Covered by the run-static rule of 9.
-     - planned: the test of 9 includes a coarse offset
+     - failing: ``tb_kgl_top_static`` includes a coarse offset
    * - 11
      - Singles-list and snapshot drops were counted in the accounting sum as
        well as the singles themselves.
      - medium
      - Accepted means written into the buffer. Output drops are reconciled
        separately.
-     - planned: target-2 run and a throttled-link reconciliation run
+     - failing: ``tb_kgl_top_target2`` (identity per block, throttled link)
    * - 12
      - A 4-block layout is well over 40,000 cells.
      - low
      - ``make pnr`` runs unit by unit from a 4-block configuration and
        ``make synth`` times the full chip.
-     - planned: ``make synth``
+     - ``make synth-unit`` for every unit at 4 blocks; ``make synth`` of
+       the full chip is planned
    * - R1
      - A pulse late in busy (38 of H = 40, m = 32, d = 4) does not extend
        busy, and the next pulse at 44 opens a hit whose pick still contains
@@ -110,14 +117,16 @@ yet pass, so the case is not yet shown to be fixed.
      - A protection interval of ``m + d`` instants restarts at every arrival.
        An arrival inside it is a pile-up arrival, and it blocks baseline
        windows.
-     - planned: lane test with the three-pulse case
+     - ``tb_kgl_lane`` case ``protection`` (pulses at 0, 38 and 44, flag and
+       reject)
    * - R2
      - The delayed window took copy-of-i with original-of-j and
        copy-of-j with original-of-i, so it counted randoms twice.
      - high
      - Delayed pairs are reported only when the block of the copy is below
        the block of the original.
-     - planned: ``tb_kgl_coinc`` random rate case, model self-test
+     - ``tb_kgl_coinc`` delayed cases and the model self-test (wrong block
+       order not reported)
    * - R3
      - A ring that stops for a locked snapshot holds about one snapshot, so
        the snapshot weights have almost no effect.
@@ -131,20 +140,38 @@ yet pass, so the case is not yet shown to be fixed.
      - medium
      - An accepted sync restarts the phase as well as loading the count, and
        sync must be in a fixed relation with the channel-0 tags.
-     - planned: top-level test with skewed lanes and two resets
+     - failing: ``tb_kgl_top_time`` (skewed lanes and syncs)
    * - R5
      - A run-static write just after the run bit clears changes D or an
        offset while singles are still in flight.
      - high
      - Run-static writes need the run bit clear and the chip idle.
-     - planned: top-level run-static write test
+     - failing: ``tb_kgl_top_static`` (its refused writes leave the output
+       identical, but its first run still differs from the model)
    * - R6
      - A hit with no qualified channel, or no crossing on its timing channel,
        had neither a time nor a counter.
      - high
      - Such a hit is dropped and counted in ``NO_TIME``, which is part of the
        accounting sum.
-     - planned: lane test with a pulse below every channel threshold
+     - ``tb_kgl_lane`` case ``no_time``
+   * - R7
+     - A pulse whose leading edge comes about ``m`` instants after a larger
+       pulse gives no arrival, because the falling edge of the first pulse's
+       MWD response cancels its rising edge in ``F``. It is counted nowhere
+       (about 0.5% of pulses at 500 k/s per block), so the exact identity of
+       target 2 cannot hold.
+     - high
+     - None yet. Detecting arrivals on a two-instant deconvolved step, which
+       does not see the end of an earlier response, is the proposed fix.
+     - failing: ``tb_kgl_top_target2``; listed as a known issue
+   * - R8
+     - The double-MWD response is bipolar, and its recovery from the negative
+       lobe is a rising edge of ``F`` that counted as a second arrival, so
+       nearly every double-MWD hit was marked as piled up.
+     - high
+     - An arrival also needs ``Y[n] >= ARRIVAL_THRESH``.
+     - ``tb_kgl_lane`` double-MWD cases
 
 Points that held when worked through: the history RAM slot schedule, the
 block builder's skid buffers, the link budget, two beats per single, and the

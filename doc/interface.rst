@@ -1145,8 +1145,11 @@ Concurrent requests
      - Outcome
    * - APB table write and a lookup of the same table
      - the lookup goes first, and the APB access waits with ``pready`` low
-   * - APB read of a counter and its increment in the same cycle
-     - the read returns the value before the increment
+   * - APB read of ``TIME_LO`` or ``FRAME_NUMBER``
+     - the value in the cycle the read completes
+   * - APB read of a counter or status register and an update near it
+     - the value in the first access cycle, two cycles before ``pready``;
+       tests compare counters only while the chip is quiet
    * - commit while the block is busy
      - the hit finishes under the old settings, then drain and apply
    * - commit while the block is in drain or settle

@@ -151,9 +151,15 @@ module kgl_coinc_chk
         coinc_ctrl_idle
       }
   ));
+  // Under a random initial state the synchronized reset can start low with no
+  // falling edge, so reset values are only checked once a reset edge was seen
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+
   a_reset_quiet :
   assert property (@(posedge clk)
-      !rst_n |-> !coinc_merge_single_ready && !coinc_egress_prompt_valid &&
+      reset_seen && !rst_n |-> !coinc_merge_single_ready && !coinc_egress_prompt_valid &&
       !coinc_egress_delayed_valid);
 
   logic unused_inputs;

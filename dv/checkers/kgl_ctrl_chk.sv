@@ -61,6 +61,7 @@ module kgl_ctrl_chk
     input logic egress_ctrl_frame_taken
 );
 
+  localparam logic [15:0] TIME_LO_ADDRESS = 16'h0018;
   localparam logic [15:0] TABLE_DATA_ADDRESS = 16'h0064;
   localparam int unsigned REGISTER_WAIT = 2;
   localparam int unsigned TABLE_WAIT_LIMIT = 64;
@@ -153,6 +154,9 @@ module kgl_ctrl_chk
   assert property (@(posedge clk) disable iff (!checking) sync_accept |=> time_count == $past(
       regs_sync_value
   ));
+  a_time_read_current :
+  assert property (@(posedge clk) disable iff (!checking)
+      apb_pready && !apb_pwrite && apb_paddr == TIME_LO_ADDRESS |-> apb_prdata == time_count[31:0]);
   a_horizon :
   assert property (@(posedge clk) disable iff (!checking) $past(
       rst_n

@@ -63,10 +63,16 @@ module kgl_egress_chk
   ) && $stable(
       m_axis_tlast
   ));
+  // Under a random initial state the synchronized reset can start low with no
+  // falling edge, so reset values are only checked once a reset edge was seen
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+
   a_tvalid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !m_axis_tvalid);
   a_tvalid_first_cycle :
-  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !m_axis_tvalid);
+  assert property (@(posedge clk) reset_seen && rst_n && !$past(rst_n) |-> !m_axis_tvalid);
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {

@@ -32,6 +32,12 @@ module kgl_fifo_chk #(
     rst_n_past <= rst_n;
   end
 
+  // Under a random initial state the synchronized reset can start low with no
+  // falling edge, so reset values are only checked once a reset edge was seen
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+
   default clocking @(posedge clk);
   endclocking
 
@@ -68,9 +74,9 @@ module kgl_fifo_chk #(
   // Reset and the first cycle after it
   a_reset_values :
   assert property (disable iff (1'b0)
-      !rst_n |-> count == '0 && empty && !full && !in_ready && !out_valid);
+      reset_seen && !rst_n |-> count == '0 && empty && !full && !in_ready && !out_valid);
   a_first_cycle_idle :
-  assert property (!rst_n_past |-> !in_ready && !out_valid);
+  assert property (reset_seen && !rst_n_past |-> !in_ready && !out_valid);
 
   // Known outputs
   a_known_control :

@@ -126,7 +126,7 @@ module kgl_merge_chk
   // Pops
   a_pop_block_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      merge_admit_pop_valid |-> merge_admit_pop_block < BLOCK_W'(NUM_BLOCKS));
+      merge_admit_pop_valid |-> int'(merge_admit_pop_block) < NUM_BLOCKS);
   a_pop_head_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_admit_pop_valid |-> admit_merge_head_valid[INDEX_W'(merge_admit_pop_block)]);
@@ -153,9 +153,15 @@ module kgl_merge_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(merge_coinc_progress));
 
   // Reset
+  // Under a random initial state the synchronized reset can start low with no
+  // falling edge, so reset values are only checked once a reset edge was seen
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+
   a_reset_quiet :
   assert property (@(posedge clk)
-      !rst_n |-> !merge_admit_pop_valid && !merge_coinc_single_valid &&
+      reset_seen && !rst_n |-> !merge_admit_pop_valid && !merge_coinc_single_valid &&
       !merge_egress_single_valid);
 
   logic unused_inputs;

@@ -96,6 +96,7 @@ module kgl_ctrl
   logic [BLOCK_W-1:0] apb_blocks_index;
   logic apb_blocks_write;
   logic [31:0] regs_apb_data;
+  logic [31:0] regs_apb_live_data;
   logic [NUM_BLOCKS-1:0][31:0] blocks_apb_data;
 
   // Global settings
@@ -112,11 +113,13 @@ module kgl_ctrl
 
   // Time base
   kgl_count_t time_count;
+  kgl_count_t time_count_next;
   kgl_count_t time_horizon;
   logic time_sync_ignored;
   logic time_frame_boundary;
   kgl_count_t time_frame_count;
   logic [31:0] time_frame_number;
+  logic [31:0] time_frame_number_next;
   logic time_commit_window;
   logic time_egress_apply;
 
@@ -158,6 +161,7 @@ module kgl_ctrl
       .apb_blocks_index      (apb_blocks_index),
       .apb_blocks_write      (apb_blocks_write),
       .regs_apb_data         (regs_apb_data),
+      .regs_apb_live_data    (regs_apb_live_data),
       .blocks_apb_data       (blocks_apb_data),
       .regs_apb_run          (regs_run),
       .status_apb_idle       (status_idle_q),
@@ -180,35 +184,36 @@ module kgl_ctrl
       .SAMPLE_WIDTH(SAMPLE_WIDTH),
       .MERGE_DEPTH (MERGE_DEPTH)
   ) u_regs (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .apb_regs_write            (apb_regs_write),
-      .apb_regs_word             (apb_regs_word),
-      .apb_regs_wdata            (apb_regs_wdata),
-      .apb_regs_time_read        (apb_regs_time_read),
-      .apb_regs_table_step       (apb_regs_table_step),
-      .regs_apb_data             (regs_apb_data),
-      .status_regs_idle          (status_idle_q),
-      .blocks_regs_commit_pending(blocks_regs_commit_pending),
-      .time_regs_count           (time_count),
-      .time_regs_frame_number    (time_frame_number),
-      .counters_regs_global_data (counters_regs_global_data),
-      .lane_ctrl_walk_data       (lane_ctrl_walk_data),
-      .time_regs_egress_apply    (time_egress_apply),
-      .regs_run                  (regs_run),
-      .regs_singles              (regs_singles),
-      .regs_snapshot             (regs_snapshot),
-      .regs_sync_value           (regs_sync_value),
-      .regs_frame_period         (regs_frame_period),
-      .regs_coinc_cfg            (regs_coinc_cfg),
-      .regs_pair_map             (ctrl_coinc_pair_map),
-      .regs_energy_shift         (ctrl_build_energy_shift),
-      .regs_high_water           (ctrl_egress_high_water),
-      .regs_quantum              (ctrl_egress_quantum),
-      .regs_table_select         (regs_table_select),
-      .regs_table_block          (regs_table_block),
-      .regs_table_index          (regs_table_index),
-      .regs_blocks_commit_set    (regs_blocks_commit_set)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .apb_regs_write             (apb_regs_write),
+      .apb_regs_word              (apb_regs_word),
+      .apb_regs_wdata             (apb_regs_wdata),
+      .apb_regs_time_read         (apb_regs_time_read),
+      .apb_regs_table_step        (apb_regs_table_step),
+      .regs_apb_data              (regs_apb_data),
+      .regs_apb_live_data         (regs_apb_live_data),
+      .status_regs_idle           (status_idle_q),
+      .blocks_regs_commit_pending (blocks_regs_commit_pending),
+      .time_regs_count_next       (time_count_next),
+      .time_regs_frame_number_next(time_frame_number_next),
+      .counters_regs_global_data  (counters_regs_global_data),
+      .lane_ctrl_walk_data        (lane_ctrl_walk_data),
+      .time_regs_egress_apply     (time_egress_apply),
+      .regs_run                   (regs_run),
+      .regs_singles               (regs_singles),
+      .regs_snapshot              (regs_snapshot),
+      .regs_sync_value            (regs_sync_value),
+      .regs_frame_period          (regs_frame_period),
+      .regs_coinc_cfg             (regs_coinc_cfg),
+      .regs_pair_map              (ctrl_coinc_pair_map),
+      .regs_energy_shift          (ctrl_build_energy_shift),
+      .regs_high_water            (ctrl_egress_high_water),
+      .regs_quantum               (ctrl_egress_quantum),
+      .regs_table_select          (regs_table_select),
+      .regs_table_block           (regs_table_block),
+      .regs_table_index           (regs_table_index),
+      .regs_blocks_commit_set     (regs_blocks_commit_set)
   );
 
   kgl_ctrl_time u_time (
@@ -220,11 +225,13 @@ module kgl_ctrl
       .regs_time_sync_value  (regs_sync_value),
       .regs_time_frame_period(regs_frame_period),
       .time_count            (time_count),
+      .time_count_next       (time_count_next),
       .time_horizon          (time_horizon),
       .time_sync_ignored     (time_sync_ignored),
       .time_frame_boundary   (time_frame_boundary),
       .time_frame_count      (time_frame_count),
       .time_frame_number     (time_frame_number),
+      .time_frame_number_next(time_frame_number_next),
       .time_commit_window    (time_commit_window),
       .time_egress_apply     (time_egress_apply)
   );

@@ -1,8 +1,9 @@
 // APB4 slave of the register map.
 // The request is captured in the setup cycle, decoded and read from every
 // register file in the next, then checked and narrowed to one word, so pready
-// rises in the third access cycle. Writes take effect at the end of that
-// cycle. Position and calibration accesses wait for the block builder's port.
+// rises in the third access cycle. The time base and frame number are read in
+// the check cycle instead. Writes take effect at the end of the last cycle.
+// Position and calibration accesses wait for the block builder's port.
 module kgl_ctrl_apb
   import kgl_pkg::*;
 #(
@@ -32,6 +33,7 @@ module kgl_ctrl_apb
     output logic [BLOCK_W-1:0] apb_blocks_index,
     output logic apb_blocks_write,
     input logic [31:0] regs_apb_data,
+    input logic [31:0] regs_apb_live_data,
     input logic [NUM_BLOCKS-1:0][31:0] blocks_apb_data,
 
     // State that decides errors
@@ -65,6 +67,7 @@ module kgl_ctrl_apb
 
   // Global words, offset / 4
   localparam logic [6:0] WORD_TIME_LO = 7'd6;
+  localparam logic [6:0] WORD_FRAME_NUMBER = 7'd9;
   localparam logic [6:0] WORD_COINC_WINDOW = 7'd12;
   localparam logic [6:0] WORD_COINC_DELAY = 7'd13;
   localparam logic [6:0] WORD_TABLE_DATA = 7'd25;
@@ -128,12 +131,16 @@ module kgl_ctrl_apb
   logic mapped;
   logic read_only;
   logic run_static;
+  logic time_low;
+  logic live;
 
   logic global_s2_q;
   logic mapped_s2_q;
   logic read_only_s2_q;
   logic run_static_s2_q;
   logic table_data_s2_q;
+  logic time_low_s2_q;
+  logic live_s2_q;
   logic [31:0] global_data_s2_q;
   logic [NUM_BLOCKS-1:0][31:0] block_data_s2_q;
 
@@ -169,6 +176,9 @@ module kgl_ctrl_apb
   assign block_index = {address_q[13], address_q[11:8]};
   assign global_word = address_q[8:2];
   assign block_word = address_q[7:2];
+  assign time_low = global_page && address_q[11:9] == 3'd0 && global_word == WORD_TIME_LO;
+  assign live = time_low || (global_page && address_q[11:9] == 3'd0 &&
+      global_word == WORD_FRAME_NUMBER);
 
   always_comb begin
     mapped = 1'b0;
@@ -235,6 +245,8 @@ module kgl_ctrl_apb
       read_only_s2_q <= 1'b0;
       run_static_s2_q <= 1'b0;
       table_data_s2_q <= 1'b0;
+      time_low_s2_q <= 1'b0;
+      live_s2_q <= 1'b0;
       global_data_s2_q <= '0;
       block_data_s2_q <= '0;
     end else if (state_q == ACCESS_DECODE) begin
@@ -243,6 +255,8 @@ module kgl_ctrl_apb
       read_only_s2_q <= read_only;
       run_static_s2_q <= run_static;
       table_data_s2_q <= global_page && global_word == WORD_TABLE_DATA;
+      time_low_s2_q <= time_low && aligned;
+      live_s2_q <= live;
       global_data_s2_q <= regs_apb_data;
       block_data_s2_q <= blocks_apb_data;
     end
@@ -280,7 +294,9 @@ module kgl_ctrl_apb
 
   always_comb begin
     read_data = global_data_s2_q;
-    if (!global_s2_q) begin
+    if (live_s2_q) begin
+      read_data = regs_apb_live_data;
+    end else if (!global_s2_q) begin
       read_data = '0;
       for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
         if (block_index == BLOCK_W'(block)) begin
@@ -352,8 +368,7 @@ module kgl_ctrl_apb
   assign apb_regs_word = global_word;
   assign apb_regs_wdata = wdata_q;
   assign apb_regs_write = commit && write_q && global_s2_q;
-  assign apb_regs_time_read = state_q == ACCESS_DECODE && !write_q && global_page && aligned &&
-      address_q[11:9] == 3'd0 && global_word == WORD_TIME_LO;
+  assign apb_regs_time_read = state_q == ACCESS_CHECK && !write_q && time_low_s2_q;
   assign apb_regs_table_step = commit && table_data_q;
   assign apb_blocks_word = block_word;
   assign apb_blocks_index = block_index;

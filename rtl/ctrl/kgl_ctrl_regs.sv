@@ -16,12 +16,13 @@ module kgl_ctrl_regs
     input logic apb_regs_time_read,
     input logic apb_regs_table_step,
     output logic [31:0] regs_apb_data,
+    output logic [31:0] regs_apb_live_data,
 
     // Values shown in registers
     input logic status_regs_idle,
     input logic [NUM_BLOCKS-1:0] blocks_regs_commit_pending,
-    input kgl_count_t time_regs_count,
-    input logic [31:0] time_regs_frame_number,
+    input kgl_count_t time_regs_count_next,
+    input logic [31:0] time_regs_frame_number_next,
     input logic [31:0] counters_regs_global_data,
     input logic [NUM_BLOCKS-1:0][WALK_W-1:0] lane_ctrl_walk_data,
 
@@ -195,7 +196,7 @@ module kgl_ctrl_regs
     if (!rst_n) begin
       time_high_q <= '0;
     end else if (apb_regs_time_read) begin
-      time_high_q <= time_regs_count[47:32];
+      time_high_q <= time_regs_count_next[47:32];
     end
   end
 
@@ -230,10 +231,8 @@ module kgl_ctrl_regs
         WORD_STATUS: regs_apb_data[1:0] = {|blocks_regs_commit_pending, status_regs_idle};
         WORD_SYNC_VALUE_LO: regs_apb_data = sync_value_q[31:0];
         WORD_SYNC_VALUE_HI: regs_apb_data[15:0] = sync_value_q[47:32];
-        WORD_TIME_LO: regs_apb_data = time_regs_count[31:0];
         WORD_TIME_HI: regs_apb_data[15:0] = time_high_q;
         WORD_FRAME_PERIOD: regs_apb_data = frame_period_q;
-        WORD_FRAME_NUMBER: regs_apb_data = time_regs_frame_number;
         WORD_COMMIT: regs_apb_data[NUM_BLOCKS-1:0] = blocks_regs_commit_pending;
         WORD_COINC_WINDOW: regs_apb_data[7:0] = coinc_q.window;
         WORD_COINC_DELAY: regs_apb_data[10:0] = coinc_q.delay;
@@ -260,6 +259,17 @@ module kgl_ctrl_regs
         end
         default: ;
       endcase
+    end
+  end
+
+  // The time base moves during the access, so these words are taken from the
+  // next values in the cycle before completion
+  always_comb begin
+    regs_apb_live_data = '0;
+    if (apb_regs_word == WORD_TIME_LO) begin
+      regs_apb_live_data = time_regs_count_next[31:0];
+    end else if (apb_regs_word == WORD_FRAME_NUMBER) begin
+      regs_apb_live_data = time_regs_frame_number_next;
     end
   end
 

@@ -2,6 +2,8 @@
 // The phase steps every cycle and the 48-bit count steps when it wraps. A sync
 // loads the count only while the run bit is clear and the chip is idle. Frame
 // boundaries and commit slots are flagged in the cycle after a count step.
+// The next count and frame number also go to the read path, so a read shows
+// the value standing in the cycle it completes.
 module kgl_ctrl_time
   import kgl_pkg::*;
 (
@@ -15,17 +17,20 @@ module kgl_ctrl_time
     input logic [31:0] regs_time_frame_period,
 
     output kgl_count_t time_count,
+    output kgl_count_t time_count_next,
     output kgl_count_t time_horizon,
     output logic time_sync_ignored,
     output logic time_frame_boundary,
     output kgl_count_t time_frame_count,
     output logic [31:0] time_frame_number,
+    output logic [31:0] time_frame_number_next,
     output logic time_commit_window,
     output logic time_egress_apply
 );
 
   logic [1:0] phase_q;
   kgl_count_t count_q;
+  kgl_count_t count_next;
   kgl_count_t count_step_q;
   kgl_count_t horizon_q;
   logic sync_accept;
@@ -43,23 +48,36 @@ module kgl_ctrl_time
   logic [2:0] window_left_q;
   logic [31:0] next_number_q;
   logic [31:0] frame_number_q;
+  logic [31:0] frame_number_next;
 
   assign sync_accept = sync && !regs_time_run && status_time_idle;
   assign instant_end = phase_q == 2'd3;
 
   // Phase and count
+  always_comb begin
+    count_next = count_q;
+    if (sync_accept) begin
+      count_next = regs_time_sync_value;
+    end else if (instant_end) begin
+      count_next = count_step_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '0;
-      count_q <= '0;
     end else if (sync_accept) begin
       phase_q <= '0;
-      count_q <= regs_time_sync_value;
     end else begin
       phase_q <= phase_q + 2'd1;
-      if (instant_end) begin
-        count_q <= count_step_q;
-      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (sync_accept || instant_end) begin
+      count_q <= count_next;
     end
   end
 
@@ -91,28 +109,42 @@ module kgl_ctrl_time
   end
 
   // The first boundary of a run carries frame number 0
+  always_comb begin
+    frame_number_next = frame_number_q;
+    if (run_start) begin
+      frame_number_next = '0;
+    end else if (regs_time_run && instant_end && boundary_due) begin
+      frame_number_next = next_number_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timer_q <= '0;
       next_number_q <= '0;
-      frame_number_q <= '0;
       boundary_q <= 1'b0;
     end else begin
       boundary_q <= 1'b0;
       if (run_start) begin
         timer_q <= '0;
         next_number_q <= '0;
-        frame_number_q <= '0;
       end else if (regs_time_run && instant_end) begin
         if (boundary_due) begin
           timer_q <= '0;
           next_number_q <= next_number_q + 32'd1;
-          frame_number_q <= next_number_q;
           boundary_q <= 1'b1;
         end else begin
           timer_q <= timer_q + 32'd1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_number_q <= '0;
+    end else if (run_start || (regs_time_run && instant_end)) begin
+      frame_number_q <= frame_number_next;
     end
   end
 
@@ -125,11 +157,13 @@ module kgl_ctrl_time
   end
 
   assign time_count = count_q;
+  assign time_count_next = count_next;
   assign time_horizon = horizon_q;
   assign time_sync_ignored = sync && !sync_accept;
   assign time_frame_boundary = boundary_q;
   assign time_frame_count = count_q;
   assign time_frame_number = frame_number_q;
+  assign time_frame_number_next = frame_number_next;
 
   // Commits start at a boundary, or at every count step without frames. The
   // offer stays open for one instant because each lane looks at it only in

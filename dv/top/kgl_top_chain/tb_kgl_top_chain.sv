@@ -1,0 +1,59 @@
+// Full chain of the first and last block, with tables, against the model and the generator
+module tb_kgl_top_chain #(
+    parameter int unsigned NUM_BLOCKS = 16,
+    parameter int unsigned SAMPLE_WIDTH = 14,
+    parameter int unsigned MERGE_DEPTH = 128,
+    parameter string TEST_NAME = "tb_kgl_top_chain"
+);
+  import kgl_top_tb_pkg::*;
+
+  localparam int LAST = NUM_BLOCKS - 1;
+  localparam int DISABLED_RESIDUE = 5;
+  localparam int SETTLE_CYCLES = 4000;
+  localparam int SWEEP_INSTANTS = 15_200;
+  localparam longint unsigned CYCLE_LIMIT = 400_000;
+
+  int seed;
+  int chain_mask;
+
+  kgl_top_bench #(
+      .NUM_BLOCKS  (NUM_BLOCKS),
+      .SAMPLE_WIDTH(SAMPLE_WIDTH),
+      .MERGE_DEPTH (MERGE_DEPTH)
+  ) u_bench ();
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    u_bench.setup(seed, CYCLE_LIMIT);
+    u_bench.reset_chip(4);
+    u_bench.wait_release();
+
+    // Tables and settings of the two blocks
+    chain_mask = (1 << LAST) | 1;
+    void'(kgl_seq_set("mask", chain_mask));
+    void'(kgl_seq_set("bypass", 0));
+    void'(kgl_seq_set("disabled_crystal", DISABLED_RESIDUE));
+    void'(kgl_seq_set("frame_period", 2048));
+    u_bench.run_sequence("tables");
+    u_bench.run_sequence("table_spot_check");
+    u_bench.run_sequence("coinc");
+    u_bench.run_sequence("blocks");
+    u_bench.run_sequence("shadows");
+    u_bench.wait_cycles(SETTLE_CYCLES);
+    u_bench.run_sequence("run");
+
+    // Amplitude sweep from 5% to 95% on both blocks, in step within a sample
+    u_bench.link.set_profile(LINK_10G);
+    u_bench.start_traffic("iso_sweep", $sformatf("rate.%0d=1", LAST), seed);
+    u_bench.run_instants(SWEEP_INSTANTS);
+    u_bench.stop_traffic();
+    u_bench.drain_and_check();
+    u_bench.reconcile_singles(chain_mask);
+    u_bench.check_identity(1'b0);
+    u_bench.finish(TEST_NAME);
+  end
+
+endmodule

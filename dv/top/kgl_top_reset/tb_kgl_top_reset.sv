@@ -1,0 +1,88 @@
+// Reset values, register errors, accesses at the end of reset and reset in mid-traffic
+module tb_kgl_top_reset;
+  import kgl_top_tb_pkg::*;
+
+  localparam int RESET_CYCLES = 7;
+  localparam int OVERRANGE_CODE = 0;
+  localparam int EDGE_CYCLES = 2;
+  localparam int FRAME_PERIOD_VALUE = 'h40;
+  localparam int SETTLE_CYCLES = 4000;
+  localparam int TRAFFIC_INSTANTS = 6000;
+  localparam int AFTER_RESET_INSTANTS = 8000;
+  localparam longint unsigned CYCLE_LIMIT = 600_000;
+
+  int seed;
+  int value;
+  int ticket;
+  int rtl_error;
+  int rtl_data;
+  int model_error;
+  int model_data;
+
+  kgl_top_bench u_bench ();
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    u_bench.setup(seed, CYCLE_LIMIT);
+
+    // Access and overrange samples in the first cycle after reset
+    u_bench.reset_chip(RESET_CYCLES);
+    u_bench.force_lanes(1'b1, 0, OVERRANGE_CODE, EDGE_CYCLES);
+    u_bench.read_register(kgl_seq_global_address("ctrl"), value);
+
+    // Reset values and every error case
+    u_bench.run_sequence("reset_values");
+    u_bench.run_sequence("errors");
+    u_bench.run_sequence("reset_values");
+
+    // Transfer pending when reset ends
+    u_bench.apb_in_reset = 1'b1;
+    u_bench.assert_reset();
+    ticket = u_bench.apb_post(ACCESS_WRITE, kgl_seq_global_address("frame_period"),
+                              FRAME_PERIOD_VALUE, STROBE_ALL);
+    u_bench.release_reset(RESET_CYCLES);
+    u_bench.apb_wait(ticket, rtl_error, rtl_data, model_error, model_data);
+    u_bench.check_access(ACCESS_WRITE, kgl_seq_global_address("frame_period"), FRAME_PERIOD_VALUE,
+                         0, 0, rtl_error, rtl_data, model_error, model_data);
+    u_bench.apb_in_reset = 1'b0;
+    u_bench.read_register(kgl_seq_global_address("frame_period"), value);
+    if (value != FRAME_PERIOD_VALUE) begin
+      u_bench.error($sformatf("FRAME_PERIOD %0h after a write pending over reset", value));
+    end
+
+    // Tables survive reset
+    void'(kgl_seq_set("mask", 1));
+    u_bench.run_sequence("tables");
+    void'(kgl_seq_set("mask", u_bench.all_blocks()));
+
+    // Traffic, then reset while it flows
+    u_bench.link.set_profile(LINK_RANDOM);
+    u_bench.run_sequence("coinc");
+    u_bench.run_sequence("blocks");
+    u_bench.wait_cycles(SETTLE_CYCLES);
+    u_bench.run_sequence("run");
+    u_bench.start_traffic("b2b_pairs", "pair_time=-1:1", seed + 100);
+    u_bench.run_instants(TRAFFIC_INSTANTS + int'($urandom_range(200)));
+    u_bench.reset_chip(RESET_CYCLES + int'($urandom_range(5)));
+    u_bench.wait_release();
+    u_bench.run_sequence("reset_values");
+    void'(kgl_seq_set("mask", 1));
+    u_bench.run_sequence("table_spot_check");
+    void'(kgl_seq_set("mask", u_bench.all_blocks()));
+
+    // The chip works normally after the reset
+    u_bench.run_sequence("coinc");
+    u_bench.run_sequence("blocks");
+    u_bench.wait_cycles(SETTLE_CYCLES);
+    u_bench.run_sequence("run");
+    u_bench.run_instants(AFTER_RESET_INSTANTS);
+    u_bench.stop_traffic();
+    u_bench.drain_and_check();
+    u_bench.reconcile_singles(u_bench.all_blocks());
+    u_bench.finish("tb_kgl_top_reset");
+  end
+
+endmodule
