@@ -38,7 +38,8 @@ Stage k holds channel c of instant n in cycle t0(n) + c + k, where t0(n) is
 the cycle in which channel 0 of instant n is on ``lane_sample``. A stage holds
 one add or one multiply of at most 16 x 16 bits. The gain and 1/tau products
 are split into two partial products with 8-bit halves of the constant and
-summed in the next stage.
+summed in the next stage. Every multiply starts from flops, so its constant
+is picked from the configuration one stage ahead.
 
 .. list-table::
    :header-rows: 1
@@ -50,24 +51,25 @@ summed in the next stage.
    * - 1
      - input register, lock and tag check, instant number, age and epoch
    * - 2
-     - ``s = r - PEDESTAL``, overrange, compare with the previous code
+     - ``s = r - PEDESTAL``, overrange, compare with the previous code,
+       ``GAIN_c`` picked
    * - 3
      - gain partial products, stuck run counter
    * - 4
      - x with rounding, stuck compare, read of x[n-m1] issued
    * - 5
-     - x gathered, word written on channel 3
+     - x gathered, word written on channel 3, ``INV_TAU1_c`` picked
    * - 6 to 9
      - first MWD: difference, S1 read and partial products, product and S1
        update, sum, saturation; read of y1[n-m2] issued at 9
    * - 10
-     - y1 gathered, word written on channel 3
+     - y1 gathered, word written on channel 3, ``INV_TAU2_c`` picked
    * - 11 to 14
      - second MWD in the same four steps (single mode passes y1), read of
        y[n-L] issued at 14
    * - 15
      - y gathered and written on channel 3, read of y[n-d] issued, channel
-       threshold compare, block sum Y
+       threshold compare, block sum Y, ``K`` picked
    * - 16 to 17
      - trapezoid T; K*y and C; F = Y[n] - Y[n-2]; arrival compare on F and Y
    * - 18

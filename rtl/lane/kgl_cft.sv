@@ -55,6 +55,7 @@ module kgl_cft
   kgl_lane_token_t token_q[SEARCH_STAGE:16];
   logic [SEARCH_STAGE:17] over_q;
   logic signed [HW-1:0] y_s16;
+  logic [CFT_FRACTION_W-1:0] fraction_s16;
   logic signed [KY_W-1:0] ky_s17;
   logic signed [HW-1:0] y_delayed_s17;
   logic signed [C_W-1:0] c_s18;
@@ -101,10 +102,13 @@ module kgl_cft
     end
   end
 
-  // s16 K*y, s17 C
+  // s16 K*y, s17 C. K is registered one stage ahead, so the multiply starts
+  // from a flop. Only the sample in the cycle after an apply still sees the
+  // old K, and it belongs to a drain instant whose C is never used.
   always_ff @(posedge clk) begin
-    y_s16  <= mwd_lane_y_s15;
-    ky_s17 <= y_s16 * $signed({1'b0, ctrl_lane_cfg.cft_fraction});
+    y_s16 <= mwd_lane_y_s15;
+    fraction_s16 <= ctrl_lane_cfg.cft_fraction;
+    ky_s17 <= y_s16 * $signed({1'b0, fraction_s16});
   end
 
   assign y_delayed_s17 = mwd_cft_y_delayed_s17[token_q[17].channel];

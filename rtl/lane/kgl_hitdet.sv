@@ -828,8 +828,12 @@ module kgl_hitdet
     if (final_valid_q[FINAL_STAGES]) begin
       lane_build_hit.time_stamp <= crossing_time_s5 + TIME_W'(walk_s5);
       for (int channel = 0; channel < int'(CHANNELS); channel++) begin
-        lane_build_hit.energy[channel] <=
-            ENERGY_CH_W'($signed(final_energy_bits_q[FINAL_STAGES][channel]));
+        // Explicit sign fill, because an element of the packed energy array is
+        // unsigned and a cast there was seen to fill with zeros
+        lane_build_hit.energy[channel] <= {
+          {(ENERGY_CH_W - E_W + 1) {final_energy_bits_q[FINAL_STAGES][channel][E_W-1]}},
+          final_energy_bits_q[FINAL_STAGES][channel][E_W-2:0]
+        };
       end
       lane_build_hit.timing_channel <= timing_channel_q[FINAL_STAGES];
       lane_build_hit.qualified <= final_qualified_q[FINAL_STAGES];

@@ -273,15 +273,15 @@ module kgl_ingress
     end
   end
 
+  // The gain is picked a stage ahead of its multiply, like 1/tau in the MWD
   always_ff @(posedge clk) begin
     s_s3 <= S_W'(raw_s2) - pedestal_s2;
     same_s3 <= same_s2;
+    gain_s3 <= (token_s2.epoch == lane_epoch) ? ctrl_lane_cfg.channel[token_s2.channel].gain :
+        lane_cfg_hold.channel[token_s2.channel].gain;
   end
 
   // s3 gain partial products and run counter
-  assign gain_s3 = (token_s3.epoch == lane_epoch) ? ctrl_lane_cfg.channel[token_s3.channel].gain :
-      lane_cfg_hold.channel[token_s3.channel].gain;
-
   always_comb begin
     run_s3 = '0;
     if ((token_s3.age != '0) && same_s3) begin

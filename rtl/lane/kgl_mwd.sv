@@ -154,21 +154,28 @@ module kgl_mwd
   assign m1_s4 = window_clamp(
       (ingress_mwd_token_s4.epoch == lane_epoch) ? ctrl_lane_cfg.m1 : lane_cfg_hold.m1
   );
-  assign inv_tau1_s6 = (token_q[6].epoch == lane_epoch) ?
-      ctrl_lane_cfg.channel[token_q[6].channel].inv_tau1 :
-      lane_cfg_hold.channel[token_q[6].channel].inv_tau1;
   assign m2_s9 = window_clamp(
       (token_q[9].epoch == lane_epoch) ? ctrl_lane_cfg.m2 : lane_cfg_hold.m2
   );
-  assign inv_tau2_s11 = (token_q[11].epoch == lane_epoch) ?
-      ctrl_lane_cfg.channel[token_q[11].channel].inv_tau2 :
-      lane_cfg_hold.channel[token_q[11].channel].inv_tau2;
   assign double_s14 = (token_q[14].epoch == lane_epoch) ?
       ctrl_lane_cfg.double_mwd : lane_cfg_hold.double_mwd;
 
+  // The 1/tau of a channel is picked one stage ahead, so that the multiplies
+  // start from a flop and not from the configuration port. The pick is the
+  // same one stage later, because the epoch and the held copy change only at
+  // the apply and the active configuration in the cycle after it.
+  always_ff @(posedge clk) begin
+    inv_tau1_s6 <= (token_s5.epoch == lane_epoch) ?
+        ctrl_lane_cfg.channel[token_s5.channel].inv_tau1 :
+        lane_cfg_hold.channel[token_s5.channel].inv_tau1;
+    inv_tau2_s11 <= (token_q[10].epoch == lane_epoch) ?
+        ctrl_lane_cfg.channel[token_q[10].channel].inv_tau2 :
+        lane_cfg_hold.channel[token_q[10].channel].inv_tau2;
+  end
+
   // Trapezoid and CFT values of instants before an apply are never used
   assign length_s14 = window_clamp(ctrl_lane_cfg.trap_length);
-  assign delay_s15 = delay_clamp(ctrl_lane_cfg.cft_delay);
+  assign delay_s15  = delay_clamp(ctrl_lane_cfg.cft_delay);
 
   // Read requests, one word per instant on channel 0
   always_comb begin
