@@ -1,48 +1,53 @@
 #!/usr/bin/env bash
-# Applies each mutant of mutants.tsv to a copy of the tree and runs its test.
-# A mutant is killed when the test fails; a build error is reported, not a kill.
-# Usage: run.sh [ID ...]   (default: every row whose test is listed in CI_MUTANT_TESTS or all)
+# Applies mutants of mutants.tsv to copies of the tree and runs each one's test.
+# A mutant is killed when its test fails; a build error is reported, not a kill.
+# Usage: run.sh [ID ...]; MUTANT_TESTS limits the rows to those tests.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
-root=$PWD
 table=dv/mutants/mutants.tsv
 work=${MUTANT_WORK:-build/mutants}
+jobs=${MUTANT_JOBS:-4}
 mkdir -p "$work"
-wanted=" $* "
-killed=0
-survived=0
-broken=0
 
-while IFS=$'\t' read -r id file line kind old new test; do
-  [[ "$id" == \#* ]] && continue
-  if [ $# -gt 0 ] && [[ "$wanted" != *" $id "* ]]; then continue; fi
-  copy="$work/$id"
+# One mutant: prints KILLED, SURVIVED, GONE or BUILD with its row
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy="$work/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | tar --null -T - -cf - | tar -xf - -C "$copy"
-  text=$(sed -n "${line}p" "$copy/$file")
-  if [[ "$text" != *"$old"* ]]; then
+  if [[ "$(sed -n "${line}p" "$copy/$file")" != *"$old"* ]]; then
     echo "GONE $id $file:$line no longer holds '$old'"
-    broken=$((broken + 1))
-    continue
+    return
   fi
-  OLD="$old" NEW="$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
-  seed=1
-  make -C "$copy" --no-print-directory BUILD=build "build/sim/$test/simv" > "$copy/build.out" 2>&1
-  if [ $? -ne 0 ]; then
+  OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
+    'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
+  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 "build/sim/$test/simv" \
+    > "$copy/build.out" 2>&1; then
     echo "BUILD $id $file:$line does not build"
-    broken=$((broken + 1))
-    continue
+    return
   fi
-  if make -C "$copy" --no-print-directory BUILD=build "build/sim/$test/seed$seed.pass" >> "$copy/build.out" 2>&1; then
+  if make -C "$copy" --no-print-directory BUILD=build "build/sim/$test/seed1.pass" \
+    >> "$copy/build.out" 2>&1; then
     echo "SURVIVED $id $file:$line '$old' -> '$new' ($test)"
-    survived=$((survived + 1))
   else
     echo "KILLED $id $file:$line '$old' -> '$new' ($test)"
-    killed=$((killed + 1))
     rm -rf "$copy"
   fi
-done < "$table"
+}
+export -f run_one
+export work
 
-echo "mutants: $killed killed, $survived survived, $broken not run"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+wanted=" $* "
+selected=" ${MUTANT_TESTS:-} "
+grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind old new test; do
+  if [ $# -gt 0 ] && [[ "$wanted" != *" $id "* ]]; then continue; fi
+  if [ -n "${MUTANT_TESTS:-}" ] && [[ "$selected" != *" $test "* ]]; then continue; fi
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$work/results.txt"
+
+killed=$(grep -c '^KILLED' "$work/results.txt")
+survived=$(grep -c '^SURVIVED' "$work/results.txt")
+other=$(grep -c '^GONE\|^BUILD' "$work/results.txt")
+echo "mutants: $killed killed, $survived survived, $other not run"
+[ "$survived" -eq 0 ] && [ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
