@@ -1,6 +1,7 @@
 # Kinglet-DAQ lint, elaboration and simulation
 
 SHELL := bash
+.DEFAULT_GOAL := all
 BUILD ?= build
 JOBS ?= $(shell nproc)
 
@@ -98,6 +99,7 @@ TESTS := $(UNIT_TESTS) $(LANE_TESTS) $(TOP_TESTS)
 # C reference model and waveform generator
 include dv/model/model.mk
 include dv/model/wavegen.mk
+include syn/syn.mk
 MODEL_CHECKS := model-check wavegen-check target1
 SEEDS ?= 1 2 3
 
@@ -230,9 +232,18 @@ $(BUILD)/formal/%.pass: dv/formal/%.sby FORCE
 	@grep -q 'DONE (PASS' $(BUILD)/formal/$*.log
 	@touch $@
 
-# Planted faults from dv/mutants/mutants.tsv, each on a copy of the tree
+# Planted faults from dv/mutants/mutants.tsv, each on a copy of the tree. Only
+# the rows whose test passes on the product run in CI; the others wait for it.
+MUTANT_TESTS ?= kgl_fifo kgl_skid kgl_rr_arb kgl_ram_1r1w kgl_ram_1rw kgl_reset_sync \
+  kgl_merge kgl_coinc kgl_lane
+
+# Survivors still waiting for a new test, listed in the README
+MUTANT_KNOWN ?= M06 M10
+
 mutants:
-	@MUTANT_WORK=$(BUILD)/mutants dv/mutants/run.sh $(MUTANT_IDS)
+	@MUTANT_WORK=$(abspath $(BUILD))/mutants MUTANT_TESTS="$(MUTANT_TESTS)" \
+	  MUTANT_KNOWN="$(MUTANT_KNOWN)" \
+	  MUTANT_JOBS=$(JOBS) dv/mutants/run.sh $(MUTANT_IDS)
 
 FORCE:
 

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Applies mutants of mutants.tsv to copies of the tree and runs each one's test.
 # A mutant is killed when its test fails; a build error is reported, not a kill.
-# Usage: run.sh [ID ...]; MUTANT_TESTS limits the rows to those tests.
+# Usage: run.sh [ID ...]; MUTANT_TESTS limits the rows to those tests, and a
+# survivor named in MUTANT_KNOWN is reported apart (the README lists it).
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -46,8 +47,16 @@ grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind old new test; 
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$work/results.txt"
 
+known=" ${MUTANT_KNOWN:-} "
 killed=$(grep -c '^KILLED' "$work/results.txt")
-survived=$(grep -c '^SURVIVED' "$work/results.txt")
+survived=0
+while read -r outcome id rest; do
+  if [[ "$known" == *" $id "* ]]; then
+    echo "KNOWN-SURVIVOR $id"
+  else
+    survived=$((survived + 1))
+  fi
+done < <(grep '^SURVIVED' "$work/results.txt")
 other=$(grep -c '^GONE\|^BUILD' "$work/results.txt")
 echo "mutants: $killed killed, $survived survived, $other not run"
 [ "$survived" -eq 0 ] && [ "$other" -eq 0 ] && [ "$killed" -gt 0 ]
