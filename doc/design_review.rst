@@ -162,15 +162,20 @@ themselves.
        (about 0.5% of pulses at 500 k/s per block), so the exact identity of
        target 2 cannot hold.
      - high
-     - None yet. Detecting arrivals on a two-instant deconvolved step, which
-       does not see the end of an earlier response, is the proposed fix.
-     - failing: ``tb_kgl_top_target2``; listed as a known issue
+     - Arrivals are detected on ``A``, the block sum of each channel's first
+       deconvolution step over two instants, which has no term from the end
+       of an earlier response.
+     - planned: ``tb_kgl_lane`` case ``pairs_m`` (offsets m - 4 to m + 4,
+       ratios 1:1, 4:1 and 1:4, single and double MWD) and
+       ``tb_kgl_top_target2
    * - R8
      - The double-MWD response is bipolar, and its recovery from the negative
        lobe is a rising edge of ``F`` that counted as a second arrival, so
        nearly every double-MWD hit was marked as piled up.
      - high
-     - An arrival also needs ``Y[n] >= ARRIVAL_THRESH``.
+     - Arrivals are detected on ``A``, which has no term of the second MWD,
+       so the lobe cannot give an arrival and the former condition on ``Y``
+       is gone.
      - ``tb_kgl_lane`` double-MWD cases
 
 Points that held when worked through: the history RAM slot schedule, the

@@ -253,25 +253,35 @@ about 102 for 40%).
 Arrival detection
 ^^^^^^^^^^^^^^^^^
 
-The block has one leading-edge detector on the sum of its four channels::
+The block has one leading-edge detector. It works on the first deconvolution
+step of each channel, summed over the block and over two instants::
 
-   Y[n] = y_0[n] + y_1[n] + y_2[n] + y_3[n]
-   F[n] = Y[n] - Y[n-2]
+   D_c[n] = x_c[n] - x_c[n-1] + ((x_c[n-1] * INV_TAU1_c + 2^15) >>> 16)
+   A[n]   = D_0[n] + D_1[n] + D_2[n] + D_3[n]
+          + D_0[n-1] + D_1[n-1] + D_2[n-1] + D_3[n-1]
 
-There is an *arrival* at instant ``n`` when ``F[n] >= ARRIVAL_THRESH``,
-``F[n-1] < ARRIVAL_THRESH`` and ``Y[n] >= ARRIVAL_THRESH`` (``F`` before the
-clear is 0). The threshold is unsigned and the comparisons signed. The
-condition on ``Y`` is there because a double-MWD response is bipolar. Its
-recovery from the negative lobe, about ``m`` instants after the pulse, is a
-rising edge of ``F`` while ``Y`` is still at or below zero, and it must not
-count as a second arrival. Two pulses on one
-block are resolved when they are at least R = 8 instants apart for pulses with
-a rise time constant of up to one sample. Closer pulses may give one arrival,
-which is the physical pulse-pair limit of the detector and is not counted
-anywhere. The testbench generator never places two pulses on one block closer
-than R, except on the flooded block of the isolation test, which at 20 M
-triggers/s must pack pulses 4 instants apart. That block's own counts are then
-not exact, and the test compares only the other blocks.
+There is an *arrival* at instant ``n`` when ``A[n] >= ARRIVAL_THRESH`` and
+``A[n-1] < ARRIVAL_THRESH``. The threshold is unsigned and the comparisons
+signed. ``D_c`` and ``A`` are exact. Before the clear, ``x_c`` reads as 0 as
+everywhere else, and ``A`` before the first instant after the clear is 0.
+
+``D_c`` removes the exponential tail of a pulse, so ``A`` is a short
+unipolar pulse at each leading edge and carries nothing from the end of an
+earlier response. We do not detect on ``y`` for that reason. The end of the
+MWD window, ``m`` instants after a large pulse, subtracts that pulse's step
+from ``y`` and would cancel the edge of a second pulse that starts there.
+``A`` also has no term of the second MWD, so the negative lobe of a
+double-MWD response cannot give a second arrival and no condition on ``y``
+is needed.
+
+Two pulses on one block are resolved when they are at least R = 8 instants
+apart, for pulses with a rise time constant of up to one sample and
+amplitudes above the threshold. Closer pulses may give one arrival, which is
+the physical pulse-pair limit of the detector and is not counted anywhere.
+The testbench generator never places two pulses on one block closer than R,
+except on the flooded block of the isolation test, which at 20 M triggers/s
+must pack pulses 4 instants apart. That block's own counts are then not
+exact, and the test compares only the other blocks.
 
 Hit formation
 ^^^^^^^^^^^^^
@@ -966,7 +976,7 @@ Block ``b`` has its registers at ``0x1000 + 0x100*b``.
      - ARRIVAL_THRESH
      - SH
      - 0x00400
-     - 19:0, compared with ``F``
+     - 19:0, compared with ``A``
    * - 0x18
      - STUCK_LIMIT
      - SH
