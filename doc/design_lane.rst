@@ -12,7 +12,7 @@ per instant, so every feedback loop has four cycles. Long histories live in the
 lane history RAM. The block-level logic (arrival, state machine, pick) runs
 once per instant, when channel 3 of that instant reaches it.
 
-The lane is built from five units:
+The lane is built from seven units:
 
 .. list-table::
    :header-rows: 1
@@ -24,12 +24,18 @@ The lane is built from five units:
        overrange and stuck detection
    * - ``kgl_mwd``
      - first and second MWD, the history RAM and its slot schedule
+   * - ``kgl_arrival``
+     - deconvolved step D of each channel, the block sum A and the arrival
+       compare
    * - ``kgl_shaper``
      - trapezoid, channel thresholds, baseline windows, energy pick
    * - ``kgl_cft``
      - C, the six-stage restoring divider, crossing search, walk table
    * - ``kgl_hitdet``
-     - arrival detector, block state machine, commit handshake, hit record
+     - block state machine, arrival outcomes, commit handshake, time base
+       steps
+   * - ``kgl_hit_record``
+     - timing channel, walk correction, hit record or drop
 
 Pipeline
 ^^^^^^^^
@@ -40,6 +46,13 @@ one add or one multiply of at most 16 x 16 bits. The gain and 1/tau products
 are split into two partial products with 8-bit halves of the constant and
 summed in the next stage. Every multiply starts from flops, so its constant
 is picked from the configuration one stage ahead.
+
+Every sign extension in the lane is written out as a replicated sign bit, and
+both operands of a signed product are extended to the product width before
+the multiply. We do not rely on context width or on the signedness rules of an
+expression, because a part select, a concatenation and an element of a packed
+array are unsigned even where the whole is declared signed, and one unsigned
+operand makes the whole expression unsigned.
 
 .. list-table::
    :header-rows: 1
@@ -58,7 +71,8 @@ is picked from the configuration one stage ahead.
    * - 4
      - x with rounding, stuck compare, read of x[n-m1] issued
    * - 5
-     - x gathered, word written on channel 3, ``INV_TAU1_c`` picked
+     - x gathered, word written on channel 3, ``INV_TAU1_c`` picked, x[n-1]
+       read for the arrival step
    * - 6 to 9
      - first MWD: difference, S1 read and partial products, product and S1
        update, sum, saturation; read of y1[n-m2] issued at 9
@@ -67,11 +81,14 @@ is picked from the configuration one stage ahead.
    * - 11 to 14
      - second MWD in the same four steps (single mode passes y1), read of
        y[n-L] issued at 14
+   * - 6 to 12
+     - arrival step D of each channel and the arrival decision, in parallel
+       with the MWD (see Arrival detector)
    * - 15
      - y gathered and written on channel 3, read of y[n-d] issued, channel
-       threshold compare, block sum Y, ``K`` picked
+       threshold compare, ``K`` picked
    * - 16 to 17
-     - trapezoid T; K*y and C; F = Y[n] - Y[n-2]; arrival compare on F and Y
+     - trapezoid T; K*y and C; arrival flag carried to the block stage
    * - 18
      - energy pick and baseline window values; C[n-1], crossing and divider
        operands
@@ -143,6 +160,45 @@ flight. The older instant is then from before the clear, so the youngest
 request takes the slot. ``kgl_mwd_chk`` asserts that slots only meet within
 the first instants after a clear.
 
+Arrival detector
+^^^^^^^^^^^^^^^^
+
+``kgl_arrival`` forms the first deconvolution step of every channel,
+D = x[n] - x[n-1] + ((x[n-1] * INV_TAU1 + 2^15) >>> 16), next to the first
+MWD. It takes x and the picked ``INV_TAU1_c`` from the MWD's stage-6
+registers, so the only new per-channel state is x[n-1], a four-entry register
+file written at stage 5. On the first instant after a clear (age 0) the read
+returns zero. The product is split into two 8-bit partial products like the
+MWD's, and the steps are one operation each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 5
+     - x[n-1] read, x[n] written
+   * - 6
+     - x[n] - x[n-1], both partial products of x[n-1] * ``INV_TAU1_c``
+   * - 7
+     - rounded product
+   * - 8
+     - D of the channel
+   * - 9
+     - block sum of D over the four channels, complete with channel 3
+   * - 10
+     - A = sum of this instant and the previous one, threshold picked by epoch
+   * - 11
+     - A >= ``ARRIVAL_THRESH`` and the crossing test against the previous A
+   * - 12 to 17
+     - the arrival flag follows channel 3 to the block stage
+
+The widths follow from |x| < 2^(SW+2): D needs SW + 5 bits, A needs SW + 8,
+and the compare is made one bit wider than both A and the 20-bit threshold,
+which is zero-extended. At 16-bit samples A is 24 bits. The previous A is
+compared in the same stage, and on the first instant after a clear it reads as
+0, so that instant is an arrival only when the threshold is above 0.
+
 Configuration and apply
 ^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -161,11 +217,14 @@ reaches the port. That instant is the first one after the clear and starts the
 settle with the new configuration.
 
 A disabled or unlocked lane has no block steps, so it takes the commit in any
-cycle and drains by the time base. It counts 32 steps of
-``ctrl_lane_time_count``, starting with the first one after the acknowledge
-cycle, and pulses ``lane_ctrl_apply`` in the cycle after the last one. The
-count changes in the cycle after its step, so the lane predicts each step from
-the phase of the previous one. After this apply the clear meets the sample
+cycle and drains by the time base. It counts 32 time base steps, starting
+with the first one after the acknowledge cycle, and pulses
+``lane_ctrl_apply`` in the cycle after the last one. With the controller this
+is the rule of the specification: the commit is offered from the cycle after
+the starting step, the lane takes it at once, and the apply comes 128 cycles
+after that step. ``ctrl_lane_time_step`` is high in the cycle in which the
+count takes a new value, one cycle after the step itself, so the lane predicts
+each step from the phase of the previous strobe. After this apply the clear meets the sample
 that was on the port in the apply cycle. A lane enabled by the commit
 therefore locks on the first valid tag-0 sample from the apply cycle on, and
 the controller must show the new settings in the cycle after the apply, when
@@ -183,6 +242,11 @@ inside instant a + Heff that breaks the instant the drain was to start with.
 The steps are counted from the later of the acknowledge and the port cycle of
 the error. The error marker reaches the block stage 18 cycles after that port
 cycle, so the four or five steps in between are taken at once from the phase.
+
+The effective hold-off is formed in two cycles after a configuration change.
+The three candidates (``H``, ``G + L + 1`` and ``m + d + 1``) are registered
+first, and the maximum and the clamps follow in the next stage. The first hit
+after an apply opens after settle, long after both cycles.
 
 Instants of the drain are still in the pipeline when the active configuration
 changes, and their arrivals must be decided under the old one. The lane
@@ -239,6 +303,43 @@ them as follows.
 
 Status and events
 ^^^^^^^^^^^^^^^^^
+
+``lane_ctrl_state`` is shown one cycle after the block step that decides it.
+A hit opened at a makes the block busy from a + 1, so that change is decided
+one instant ahead, while drain and settle are decided at the step of their own
+first instant. The table gives the first cycle in which the new state is shown,
+with k the first instant in that state and t0(k) the cycle in which its
+channel 0 is on ``lane_sample``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - k
+     - Shown from
+   * - idle to busy
+     - a + 1
+     - t0(k) + 18
+   * - busy to idle, busy to drain
+     - a + Heff
+     - t0(k) + 18
+   * - settle to idle
+     - the instant after the first baseline update
+     - t0(k) + 20
+   * - idle to drain
+     - the instant that decides the commit
+     - t0(k) + 22
+   * - drain to settle, relock to settle
+     - the first instant after the clear
+     - t0(k) + 22
+   * - to unlocked or disabled
+     - none
+     - 19 cycles after the sample that broke the lock, or that met the
+       clear, was on ``lane_sample``
+   * - to drain by the time base
+     - none
+     - 18 cycles after the count takes the first value of the drain
+
 
 ``lane_ctrl_events`` carries one record per cycle, and each event is counted
 in exactly one cycle. Arrival outcomes, dead instants and abandoned hits are

@@ -1117,24 +1117,44 @@ Reconfiguration
 ---------------
 
 Writing 1 to bit ``b`` of ``COMMIT`` marks block ``b`` pending. The commit
-starts at the next frame boundary, or at the next time base step when
-``CTRL.RUN`` is clear or ``FRAME_PERIOD`` is 0. An idle block starts its drain
-at the lane instant after the one in which it takes the commit. Drain lasts 32
-of the lane's instants, or 128 cycles while the lane is disabled or unlocked,
-and a tag error during drain does not shorten it. A busy block first finishes its hit. The block
-then spends 32 instants in drain, which is longer than the time a hit needs to
-leave the lane and the block builder. At the end of drain the shadow copy
-becomes active, the block's filter state, history, baseline, stuck detection
-and token bucket are cleared, and the block enters settle. A commit to a
-disabled block or one that disables the block is applied the same way.
+*starts* at a time base step: the first frame boundary after the cycle in
+which the write completes, or the first step after that cycle when
+``CTRL.RUN`` is clear or ``FRAME_PERIOD`` is 0. Below, ``S`` is the cycle of
+that step, in which the count takes its new value ``k``.
+
+A locked block takes the commit at instant ``n``, the first of its instants
+whose channel-3 sample is received in cycle ``S + 3`` or later (so in one of
+the cycles ``S + 3`` to ``S + 6``). The commit reaches the lane while it is at
+instant ``n - 5``, and the block state of that instant decides whether it is
+taken. In idle or busy it is taken, and otherwise it stays pending for the
+next start. An idle block then drains at instants ``n`` to ``n + 31``. A busy
+block finishes its hit under the old settings and drains at instants
+``a + Heff`` to ``a + Heff + 31``. The apply falls between the last drain
+instant and the next one, so the instant after the drain is the first instant
+after the clear.
+
+A block that is disabled or unlocked at ``S`` drains by the time base. Its
+drain covers the 32 steps after ``S``, and the apply happens in cycle
+``S + 128``, in which the count takes the value ``k + 32``. Every sample
+received from that cycle on is handled with the new settings, so a lane that
+the commit enables can lock on a tag-0 sample of that very cycle. For example,
+a commit written while ``CTRL.RUN`` is clear and the count is 100 starts at the
+step to 101 and applies at the step to 133.
+
+A commit to a disabled block, or one that disables the block, is applied the
+same way. Drain is longer than the time a hit needs to leave the lane and the
+block builder, and a tag error during drain does not shorten it. At the apply
+the shadow copy becomes active, the block's filter state, history, baseline,
+stuck detection and token bucket are cleared, and the block enters settle.
 
 Settle has a fill phase of ``m + L + d`` instants (with the new settings), then
 a baseline phase that ends with the instant of the first baseline update after
 the clear. The block is idle from the next instant. Arrivals in drain or settle are drain losses. A relock
-after a tag error enters settle the same way, without drain. A commit written
-while the block is already in drain or settle is kept pending and starts at
-the next boundary after the block is idle. Dead time counts every busy, drain
-and settle instant while ``CTRL.RUN`` is set.
+after a tag error enters settle the same way, without drain. A commit that
+finds the block in drain or settle is kept pending and is taken at the first
+start that finds the block idle or busy. Dead time counts every busy, drain
+and settle instant while ``CTRL.RUN`` is set, and each of the 32 steps of a
+drain by the time base while ``CTRL.RUN`` is set at that step.
 
 The reference model follows these rules instant by instant but does not
 predict ``STATUS.IDLE`` to the cycle, nor the counter values in a frame mark,

@@ -32,9 +32,11 @@ rtl/core/kgl_egress.sv
 // lane
 rtl/lane/kgl_ingress.sv
 rtl/lane/kgl_mwd.sv
+rtl/lane/kgl_arrival.sv
 rtl/lane/kgl_shaper.sv
 rtl/lane/kgl_cft.sv
 rtl/lane/kgl_hitdet.sv
+rtl/lane/kgl_hit_record.sv
 rtl/lane/kgl_snapshot.sv
 rtl/lane/kgl_lane.sv
 // control

@@ -26,8 +26,9 @@ module kgl_hitdet_chk
   logic [COUNT_W-1:0] opened_q;
   logic [COUNT_W-1:0] pileups_q;
   logic [COUNT_W-1:0] drains_q;
+  logic [LENGTH_W-1:0] heff_formula_q;
   logic [LENGTH_W-1:0] heff_expected_q;
-  logic heff_ready_q;
+  logic [1:0] heff_ready_q;
   kgl_lane_cfg_t cfg_unused;
 
   function automatic int unsigned clamp(input int unsigned value, input int unsigned low,
@@ -60,18 +61,19 @@ module kgl_hitdet_chk
       opened_q <= '0;
       pileups_q <= '0;
       drains_q <= '0;
-      heff_ready_q <= 1'b0;
+      heff_ready_q <= '0;
     end else begin
       arrivals_q <= arrivals_q + COUNT_W'(run_arrival);
       opened_q <= opened_q + COUNT_W'(open_hit);
       pileups_q <= pileups_q + COUNT_W'(pileup_arrival);
       drains_q <= drains_q + COUNT_W'(drain_arrival);
-      heff_ready_q <= 1'b1;
+      heff_ready_q <= {heff_ready_q[0], 1'b1};
     end
   end
 
   always_ff @(posedge clk) begin
-    heff_expected_q <= LENGTH_W'(heff_formula(
+    heff_expected_q <= heff_formula_q;
+    heff_formula_q <= LENGTH_W'(heff_formula(
         32'(ctrl_lane_cfg.m1),
         32'(ctrl_lane_cfg.m2),
         ctrl_lane_cfg.double_mwd,
@@ -99,12 +101,12 @@ module kgl_hitdet_chk
   a_abandon_busy :
   assert property (@(posedge clk) disable iff (!rst_n) abandon |-> state_q == BLOCK_BUSY);
 
-  // Effective hold-off
+  // Effective hold-off, two cycles behind the configuration
   a_heff_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       heff_q >= LENGTH_W'(HOLDOFF_MIN) && heff_q <= LENGTH_W'(HOLDOFF_MAX));
   a_heff_formula :
-  assert property (@(posedge clk) disable iff (!rst_n) heff_ready_q |-> heff_q == heff_expected_q);
+  assert property (@(posedge clk) disable iff (!rst_n) heff_ready_q[1] |-> heff_q == heff_expected_q);
   a_busy_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == BLOCK_BUSY |-> busy_left_q != '0 && busy_left_q < LENGTH_W'(HOLDOFF_MAX));

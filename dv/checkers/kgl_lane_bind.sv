@@ -3,6 +3,8 @@
 bind kgl_lane kgl_lane_chk u_kgl_lane_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .ctrl_lane_time_count(ctrl_lane_time_count),
+    .ctrl_lane_time_step (ctrl_lane_time_step),
     .lane_build_hit_valid(lane_build_hit_valid),
     .lane_build_hit      (lane_build_hit),
     .lane_ctrl_state     (lane_ctrl_state),

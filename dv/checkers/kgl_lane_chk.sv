@@ -4,6 +4,8 @@ module kgl_lane_chk
 (
     input logic clk,
     input logic rst_n,
+    input kgl_count_t ctrl_lane_time_count,
+    input logic ctrl_lane_time_step,
     input logic lane_build_hit_valid,
     input kgl_hit_t lane_build_hit,
     input kgl_block_state_e lane_ctrl_state,
@@ -15,6 +17,13 @@ module kgl_lane_chk
 
   kgl_time_t last_time_q;
   logic last_valid_q;
+  kgl_count_t count_q;
+  logic count_valid_q;
+
+  always_ff @(posedge clk) begin
+    count_q <= ctrl_lane_time_count;
+    count_valid_q <= rst_n;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -41,6 +50,14 @@ module kgl_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) lane_build_hit_valid |-> !$isunknown(
       lane_build_hit
   ));
+
+  // The step strobe marks every change of the count. A sync may load the
+  // value the count already had, so a strobe without a change is legal.
+  a_step_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_valid_q && (ctrl_lane_time_count != count_q) |-> ctrl_lane_time_step);
+  a_step_strobe_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ctrl_lane_time_step));
 
   // Hits of one lane leave in strictly increasing time
   a_time_increasing :

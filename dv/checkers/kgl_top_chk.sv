@@ -35,8 +35,9 @@ module kgl_top_chk
   localparam int unsigned FRAME_BEATS = 2 + 2 * NUM_BLOCKS;
   localparam int unsigned SNAPSHOT_MAX_BEATS = 33;
 
-  // Simulation starts from random state without a reset edge, so the reset
-  // checks wait for two clocks
+  // Simulation starts from random state, so the checks that look at the past
+  // or at handshakes out of reset wait for two clocks. The outputs are gated
+  // with the reset, so the reset checks hold from the first clock.
   int unsigned clocks_seen;
   logic started;
   logic checking;
@@ -54,7 +55,7 @@ module kgl_top_chk
 
   // Reset
   a_reset_quiet :
-  assert property (@(posedge clk) started && !rst_n |-> !apb_pready && !m_axis_tvalid);
+  assert property (@(posedge clk) !rst_n |-> !apb_pready && !m_axis_tvalid);
 
   // APB4
   a_pready_in_access :
@@ -62,7 +63,7 @@ module kgl_top_chk
   a_pslverr_with_pready :
   assert property (@(posedge clk) disable iff (!checking) apb_pslverr |-> apb_pready);
   a_no_pready_in_reset :
-  assert property (@(posedge clk) started && !rst_sync_n |-> !apb_pready && !apb_pslverr);
+  assert property (@(posedge clk) !rst_sync_n |-> !apb_pready && !apb_pslverr);
   a_first_cycle_no_pready :
   assert property (@(posedge clk) started && rst_sync_n && !$past(rst_sync_n) |-> !apb_pready);
 
@@ -80,7 +81,7 @@ module kgl_top_chk
 
   // AXI4-Stream hold
   a_no_tvalid_in_reset :
-  assert property (@(posedge clk) started && !rst_sync_n |-> !m_axis_tvalid);
+  assert property (@(posedge clk) !rst_sync_n |-> !m_axis_tvalid);
   a_tvalid_held :
   assert property (@(posedge clk) disable iff (!checking)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid);

@@ -28,6 +28,7 @@ module kgl_ctrl
 
     // Lanes
     output kgl_count_t ctrl_lane_time_count,
+    output logic ctrl_lane_time_step,
     output logic ctrl_lane_run,
     output logic ctrl_lane_snapshot_enable,
     output kgl_lane_cfg_t [NUM_BLOCKS-1:0] ctrl_lane_cfg,
@@ -113,6 +114,7 @@ module kgl_ctrl
 
   // Time base
   kgl_count_t time_count;
+  logic time_step;
   kgl_count_t time_count_next;
   kgl_count_t time_horizon;
   logic time_sync_ignored;
@@ -225,6 +227,7 @@ module kgl_ctrl
       .regs_time_sync_value  (regs_sync_value),
       .regs_time_frame_period(regs_frame_period),
       .time_count            (time_count),
+      .time_step             (time_step),
       .time_count_next       (time_count_next),
       .time_horizon          (time_horizon),
       .time_sync_ignored     (time_sync_ignored),
@@ -339,6 +342,7 @@ module kgl_ctrl
   end
 
   assign ctrl_lane_time_count = time_count;
+  assign ctrl_lane_time_step = time_step;
   assign ctrl_lane_run = regs_run;
   assign ctrl_lane_snapshot_enable = regs_snapshot;
   assign ctrl_build_coarse_offset = block_coarse_offset;

@@ -17,6 +17,7 @@ module kgl_ctrl_time
     input logic [31:0] regs_time_frame_period,
 
     output kgl_count_t time_count,
+    output logic time_step,
     output kgl_count_t time_count_next,
     output kgl_count_t time_horizon,
     output logic time_sync_ignored,
@@ -44,6 +45,7 @@ module kgl_ctrl_time
   logic boundary_due;
   logic boundary_q;
   logic step_q;
+  logic count_new_q;
   logic commit_slot;
   logic [2:0] window_left_q;
   logic [31:0] next_number_q;
@@ -151,12 +153,15 @@ module kgl_ctrl_time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q <= 1'b0;
+      count_new_q <= 1'b0;
     end else begin
       step_q <= instant_end && !sync_accept;
+      count_new_q <= instant_end || sync_accept;
     end
   end
 
   assign time_count = count_q;
+  assign time_step = count_new_q;
   assign time_count_next = count_next;
   assign time_horizon = horizon_q;
   assign time_sync_ignored = sync && !sync_accept;

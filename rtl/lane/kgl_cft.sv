@@ -32,14 +32,14 @@ module kgl_cft
     input logic hitdet_cft_search_stop,
 
     // Search results of the open hit
-    output logic [CHANNELS-1:0] cft_hitdet_found,
-    output logic [CHANNELS-1:0] cft_hitdet_over,
-    output logic [CHANNELS-1:0][FRACTION_W-1:0] cft_hitdet_fraction,
-    output kgl_count_t [CHANNELS-1:0] cft_hitdet_ts,
+    output logic [CHANNELS-1:0] cft_record_found,
+    output logic [CHANNELS-1:0] cft_record_over,
+    output logic [CHANNELS-1:0][FRACTION_W-1:0] cft_record_fraction,
+    output kgl_count_t [CHANNELS-1:0] cft_record_ts,
 
     // Walk table
-    input logic [4:0] hitdet_cft_walk_index,
-    output logic [WALK_W-1:0] cft_hitdet_walk,
+    input logic [4:0] record_cft_walk_index,
+    output logic [WALK_W-1:0] cft_record_walk,
     input logic ctrl_lane_walk_write,
     input logic [4:0] ctrl_lane_walk_index,
     input logic [WALK_W-1:0] ctrl_lane_walk_data,
@@ -56,6 +56,8 @@ module kgl_cft
   logic [SEARCH_STAGE:17] over_q;
   logic signed [HW-1:0] y_s16;
   logic [CFT_FRACTION_W-1:0] fraction_s16;
+  logic signed [KY_W-1:0] y_wide_s16;
+  logic signed [KY_W-1:0] fraction_wide_s16;
   logic signed [KY_W-1:0] ky_s17;
   logic signed [HW-1:0] y_delayed_s17;
   logic signed [C_W-1:0] c_s18;
@@ -108,13 +110,17 @@ module kgl_cft
   always_ff @(posedge clk) begin
     y_s16 <= mwd_lane_y_s15;
     fraction_s16 <= ctrl_lane_cfg.cft_fraction;
-    ky_s17 <= y_s16 * $signed({1'b0, fraction_s16});
+    ky_s17 <= y_wide_s16 * fraction_wide_s16;
   end
+
+  assign y_wide_s16 = {{(KY_W - HW) {y_s16[HW-1]}}, y_s16};
+  assign fraction_wide_s16 = {{(KY_W - CFT_FRACTION_W) {1'b0}}, fraction_s16};
 
   assign y_delayed_s17 = mwd_cft_y_delayed_s17[token_q[17].channel];
 
   always_ff @(posedge clk) begin
-    c_s18 <= (C_W'(y_delayed_s17) <<< 8) - C_W'(ky_s17);
+    c_s18 <= {{(C_W - HW - 8) {y_delayed_s17[HW-1]}}, y_delayed_s17, 8'd0} -
+        {{(C_W - KY_W) {ky_s17[KY_W-1]}}, ky_s17};
   end
 
   // s18 previous C, crossing and divider operands
@@ -130,8 +136,9 @@ module kgl_cft
   // through as well and their quotient is never used.
   always_ff @(posedge clk) begin
     cross_q[FIRST_DIV] <= c_before_s18[C_W-1] && !c_s18[C_W-1];
-    remainder_q[FIRST_DIV] <= DIV_W'(c_s18);
-    divisor_q[FIRST_DIV] <= DIV_W'(c_s18) - DIV_W'(c_before_s18);
+    remainder_q[FIRST_DIV] <= {{(DIV_W - C_W) {c_s18[C_W-1]}}, c_s18};
+    divisor_q[FIRST_DIV] <= {{(DIV_W - C_W) {c_s18[C_W-1]}}, c_s18} -
+        {{(DIV_W - C_W) {c_before_s18[C_W-1]}}, c_before_s18};
     quotient_q[FIRST_DIV] <= '0;
     for (int stage = FIRST_DIV; stage < int'(SEARCH_STAGE); stage++) begin
       logic [DIV_W-1:0] shifted;
@@ -188,10 +195,10 @@ module kgl_cft
     end
   end
 
-  assign cft_hitdet_found = found_q;
-  assign cft_hitdet_over = over_found_q;
-  assign cft_hitdet_fraction = fraction_q;
-  assign cft_hitdet_ts = ts_q;
+  assign cft_record_found = found_q;
+  assign cft_record_over = over_found_q;
+  assign cft_record_fraction = fraction_q;
+  assign cft_record_ts = ts_q;
 
   // Only K and d are read here
   assign cfg_unused = ctrl_lane_cfg;
@@ -204,7 +211,7 @@ module kgl_cft
     walk_read_q <= walk_q[ctrl_lane_walk_index];
   end
 
-  assign cft_hitdet_walk = walk_q[hitdet_cft_walk_index];
+  assign cft_record_walk = walk_q[record_cft_walk_index];
   assign lane_ctrl_walk_data = walk_read_q;
 
 endmodule

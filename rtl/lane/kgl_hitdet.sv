@@ -1,20 +1,12 @@
-// Arrival detector, block state machine and hit record.
-// The four channels of an instant are summed into Y, and an arrival is a
-// rising crossing of ARRIVAL_THRESH by F = Y[n] - Y[n-2] while Y itself is at
-// or above it. Once per instant, after channel 3, the state machine gives
-// every arrival its one outcome, runs the protection interval, hold-off,
-// commit, drain and settle, and starts the energy pick and the CFT search of
-// a new hit. At a + Heff the hit goes through a short pipeline that picks the
-// timing channel, adds the walk correction and either sends the record or
-// drops it.
+// Block state machine of the lane.
+// Once per instant, after channel 3, it gives every arrival its one outcome,
+// runs the protection interval, hold-off, commit, drain and settle, and
+// starts the energy pick and the CFT search of a new hit. At a + Heff it
+// hands the hit with its flags to the record pipeline.
 module kgl_hitdet
   import kgl_pkg::*;
   import kgl_lane_pkg::*;
-#(
-    parameter  int unsigned SAMPLE_WIDTH = 14,
-    localparam int unsigned HW           = SAMPLE_WIDTH + 4,
-    localparam int unsigned E_W          = SAMPLE_WIDTH + 10
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -23,7 +15,7 @@ module kgl_hitdet
     input kgl_lane_cfg_t lane_cfg_hold,
     input logic lane_epoch,
     input logic ctrl_lane_run,
-    input kgl_count_t ctrl_lane_time_count,
+    input logic ctrl_lane_time_step,
 
     // Commit handshake
     input  logic ctrl_lane_commit,
@@ -32,9 +24,9 @@ module kgl_hitdet
     output logic hitdet_ingress_clear,
     input  logic ingress_hitdet_locked,
 
-    // Filter output and channel triggers
+    // Instant tokens, arrivals and channel triggers
     input kgl_lane_token_t mwd_lane_token_s15,
-    input logic signed [HW-1:0] mwd_lane_y_s15,
+    input logic arrival_hitdet_arrival_s17,
     input logic shaper_lane_over_s16,
 
     // Baseline and energy pick
@@ -45,18 +37,20 @@ module kgl_hitdet
     input logic shaper_hitdet_base_update,
     output logic hitdet_shaper_pick_start,
     output logic [SEQ_W-1:0] hitdet_shaper_pick_seq,
-    input logic [CHANNELS-1:0][E_W-1:0] shaper_hitdet_energy,
 
-    // CFT search and walk table
+    // CFT search
     output logic hitdet_cft_search_start,
     output logic [SEQ_W-1:0] hitdet_cft_search_seq,
     output logic hitdet_cft_search_stop,
-    input logic [CHANNELS-1:0] cft_hitdet_found,
-    input logic [CHANNELS-1:0] cft_hitdet_over,
-    input logic [CHANNELS-1:0][FRACTION_W-1:0] cft_hitdet_fraction,
-    input kgl_count_t [CHANNELS-1:0] cft_hitdet_ts,
-    output logic [4:0] hitdet_cft_walk_index,
-    input logic [WALK_W-1:0] cft_hitdet_walk,
+
+    // Hit record
+    output logic hitdet_record_launch,
+    output logic [CHANNELS-1:0] hitdet_record_stuck,
+    output logic hitdet_record_overrange,
+    output logic hitdet_record_pileup,
+    input logic record_hitdet_reject,
+    input logic record_hitdet_no_time,
+    input logic record_hitdet_busy,
 
     // Status, events and hits
     output kgl_block_state_e lane_ctrl_state,
@@ -66,15 +60,9 @@ module kgl_hitdet
     output logic hitdet_ctrl_pileup,
     output logic hitdet_ctrl_drain_loss,
     output logic hitdet_ctrl_no_time,
-    output logic hitdet_ctrl_dead_time,
-    output logic lane_build_hit_valid,
-    output kgl_hit_t lane_build_hit
+    output logic hitdet_ctrl_dead_time
 );
 
-  localparam int unsigned Y_W = HW + 2;
-  localparam int unsigned F_W = HW + 3;
-  localparam int unsigned CMP_W = (F_W > THRESHOLD_W) ? F_W : THRESHOLD_W + 1;
-  localparam int unsigned FINAL_STAGES = 5;
   localparam int unsigned LEAVE_W = 3;
   localparam logic [LEAVE_W-1:0] LEAVE_DELAY = 3'd4;
   localparam int unsigned SHOW_W = 5;
@@ -92,7 +80,6 @@ module kgl_hitdet
 
   // Instant gather at s15
   kgl_lane_token_t token_s16;
-  logic signed [Y_W-1:0] y_sum_q;
   logic [CHANNELS-1:0] stuck_gather_q;
   logic overrange_gather_q;
   logic over_gather_q;
@@ -107,21 +94,14 @@ module kgl_hitdet
   logic overrange_s18;
   logic over_s18;
   logic arrival_s18;
-  logic signed [Y_W-1:0] y_back1_q;
-  logic signed [Y_W-1:0] y_back2_q;
-  logic signed [F_W-1:0] f_s17;
-  logic signed [Y_W-1:0] y_s17;
-  logic [THRESHOLD_W-1:0] arrival_threshold_s17;
-  logic signed [CMP_W-1:0] threshold_s17;
-  logic above_s17;
-  logic above_before_s17;
-  logic sum_above_s17;
-  logic above_q;
 
   // Derived lengths
   logic [SPAN_W-1:0] span;
   logic [SPAN_W-1:0] protect_live;
   logic [LENGTH_W-1:0] holdoff;
+  logic [LENGTH_W-1:0] holdoff_candidate_q;
+  logic [LENGTH_W-1:0] gap_candidate_q;
+  logic [LENGTH_W-1:0] protect_candidate_q;
   logic [LENGTH_W-1:0] heff_q;
   logic [LENGTH_W-1:0] fill_q;
   logic [SPAN_W-1:0] pick_offset_q;
@@ -155,7 +135,6 @@ module kgl_hitdet
   logic [LEAVE_W-1:0] leave_q;
 
   // Time base steps
-  kgl_count_t time_count_q;
   logic [1:0] tick_phase_q;
   logic [1:0] tick_phase;
   logic tick;
@@ -207,36 +186,6 @@ module kgl_hitdet
   logic [CHANNELS-1:0] hit_stuck_q;
   logic in_pick_range;
 
-  // Hit record pipeline
-  logic [FINAL_STAGES:1] final_valid_q;
-  logic signed [E_W-1:0] final_energy_q[CHANNELS];
-  logic [CHANNELS-1:0] final_found_q;
-  logic [CHANNELS-1:0][FRACTION_W-1:0] final_fraction_q;
-  kgl_count_t [CHANNELS-1:0] final_ts_q;
-  logic [CHANNELS-1:0] final_qualified_q[FINAL_STAGES:1];
-  kgl_flags_t final_flags_q[FINAL_STAGES:1];
-  logic [CHANNELS-1:0][E_W-1:0] final_energy_bits_q[FINAL_STAGES:2];
-  logic [CHANNEL_W-1:0] pair_low_s2;
-  logic [CHANNEL_W-1:0] pair_high_s2;
-  logic pair_low_valid_s2;
-  logic pair_high_valid_s2;
-  logic signed [E_W-1:0] pair_low_energy_s2;
-  logic signed [E_W-1:0] pair_high_energy_s2;
-  logic [CHANNEL_W-1:0] timing_channel_q[FINAL_STAGES:3];
-  logic timed_s3;
-  logic signed [E_W-1:0] timing_energy_s3;
-  logic found_s4;
-  logic [FRACTION_W-1:0] fraction_s4;
-  kgl_count_t ts_s4;
-  logic signed [E_W-1:0] timing_energy_s4;
-  logic signed [E_W-1:0] shifted_s4;
-  logic timed_s4;
-  logic [4:0] walk_bin_s4;
-  logic drop_no_time_s5;
-  kgl_time_t crossing_time_s5;
-  logic signed [WALK_W-1:0] walk_s5;
-  logic drop_reject;
-  logic drop_no_time;
   logic recount_pending_q;
   logic recount_due;
   logic pileup_step;
@@ -252,14 +201,12 @@ module kgl_hitdet
   logic no_time_event_q;
   logic dead_event_q;
 
-  // Instant gather: Y, stuck and overrange of all four channels
+  // Instant gather: stuck and overrange of all four channels
   always_ff @(posedge clk) begin
     if (mwd_lane_token_s15.kind == TOKEN_SAMPLE) begin
       if (mwd_lane_token_s15.channel == '0) begin
-        y_sum_q <= Y_W'(mwd_lane_y_s15);
         overrange_gather_q <= mwd_lane_token_s15.overrange;
       end else begin
-        y_sum_q <= y_sum_q + Y_W'(mwd_lane_y_s15);
         overrange_gather_q <= overrange_gather_q || mwd_lane_token_s15.overrange;
       end
       stuck_gather_q[mwd_lane_token_s15.channel] <= mwd_lane_token_s15.stuck;
@@ -286,35 +233,18 @@ module kgl_hitdet
     end
   end
 
-  // s16 F = Y[n] - Y[n-2], both before the clear read as 0
   always_ff @(posedge clk) begin
     if (block_s16.kind == TOKEN_SAMPLE) begin
-      f_s17 <= F_W'(y_sum_q) - ((block_s16.age >= AGE_W'(2)) ? F_W'(y_back2_q) : '0);
-      y_s17 <= y_sum_q;
-      y_back2_q <= y_back1_q;
-      y_back1_q <= y_sum_q;
       stuck_s17 <= stuck_gather_q;
       overrange_s17 <= overrange_gather_q;
     end
   end
 
-  // s17 rising edge of F >= ARRIVAL_THRESH with Y >= ARRIVAL_THRESH, the
-  // threshold unsigned. The test on Y keeps the recovery of a bipolar
-  // double-MWD response from its negative lobe from counting as an arrival.
-  assign arrival_threshold_s17 = (block_s17.epoch == lane_epoch) ?
-      ctrl_lane_cfg.arrival_threshold : lane_cfg_hold.arrival_threshold;
-  assign threshold_s17 = $signed(CMP_W'(arrival_threshold_s17));
-  assign above_s17 = CMP_W'(f_s17) >= threshold_s17;
-  assign above_before_s17 = (block_s17.age == '0) ? (threshold_s17 <= 0) : above_q;
-  assign sum_above_s17 = CMP_W'(y_s17) >= threshold_s17;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      above_q <= 1'b0;
       arrival_s18 <= 1'b0;
     end else if (block_s17.kind == TOKEN_SAMPLE) begin
-      above_q <= above_s17;
-      arrival_s18 <= above_s17 && !above_before_s17 && sum_above_s17;
+      arrival_s18 <= arrival_hitdet_arrival_s17;
     end
   end
 
@@ -330,19 +260,18 @@ module kgl_hitdet
   assign span = mwd_span(ctrl_lane_cfg.m1, ctrl_lane_cfg.m2, ctrl_lane_cfg.double_mwd);
   assign protect_live = span + SPAN_W'(delay_clamp(ctrl_lane_cfg.cft_delay));
 
+  // Heff takes two cycles: the candidates are registered ahead of the maximum
+  // to keep the clamps, adds and compares out of one stage
   always_comb begin
     holdoff = LENGTH_W'(HOLDOFF_MIN);
-    if (LENGTH_W'(ctrl_lane_cfg.holdoff) > holdoff) begin
-      holdoff = LENGTH_W'(ctrl_lane_cfg.holdoff);
+    if (holdoff_candidate_q > holdoff) begin
+      holdoff = holdoff_candidate_q;
     end
-    if (LENGTH_W'(ctrl_lane_cfg.gap) + LENGTH_W'(window_clamp(
-            ctrl_lane_cfg.trap_length
-        )) + 1'b1 > holdoff) begin
-      holdoff = LENGTH_W'(ctrl_lane_cfg.gap) + LENGTH_W'(window_clamp(ctrl_lane_cfg.trap_length)) +
-          1'b1;
+    if (gap_candidate_q > holdoff) begin
+      holdoff = gap_candidate_q;
     end
-    if (LENGTH_W'(protect_live) + 1'b1 > holdoff) begin
-      holdoff = LENGTH_W'(protect_live) + 1'b1;
+    if (protect_candidate_q > holdoff) begin
+      holdoff = protect_candidate_q;
     end
     if (holdoff > LENGTH_W'(HOLDOFF_MAX)) begin
       holdoff = LENGTH_W'(HOLDOFF_MAX);
@@ -351,12 +280,20 @@ module kgl_hitdet
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      holdoff_candidate_q <= LENGTH_W'(HOLDOFF_MIN);
+      gap_candidate_q <= LENGTH_W'(HOLDOFF_MIN);
+      protect_candidate_q <= LENGTH_W'(HOLDOFF_MIN);
       heff_q <= LENGTH_W'(HOLDOFF_MIN);
       fill_q <= '0;
       pick_offset_q <= '0;
       protect_live_q <= '0;
       protect_hold_q <= '0;
     end else begin
+      holdoff_candidate_q <= LENGTH_W'(ctrl_lane_cfg.holdoff);
+      gap_candidate_q <= LENGTH_W'(ctrl_lane_cfg.gap) + LENGTH_W'(window_clamp(
+          ctrl_lane_cfg.trap_length
+      )) + 1'b1;
+      protect_candidate_q <= LENGTH_W'(protect_live) + 1'b1;
       heff_q <= holdoff;
       fill_q <= LENGTH_W'(span) + LENGTH_W'(window_clamp(
           ctrl_lane_cfg.trap_length
@@ -373,11 +310,12 @@ module kgl_hitdet
     end
   end
 
-  // Time base steps. The count changes in the cycle after its step, so the
-  // step of this cycle is predicted from the phase of the last one.
+  // Time base steps. The strobe comes in the cycle after a step, when the
+  // count has its new value, so the step of this cycle is predicted from the
+  // phase of the last one.
   always_comb begin
     tick_phase = tick_phase_q + 1'b1;
-    if (ctrl_lane_time_count != time_count_q) begin
+    if (ctrl_lane_time_step) begin
       tick_phase = 2'd1;
     end
   end
@@ -401,12 +339,10 @@ module kgl_hitdet
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_count_q <= '0;
       tick_phase_q <= '0;
       tick_past_q  <= '0;
       run_past_q   <= '0;
     end else begin
-      time_count_q <= ctrl_lane_time_count;
       tick_phase_q <= tick_phase;
       tick_past_q  <= {tick_past_q[0], tick};
       run_past_q   <= {run_past_q[0], ctrl_lane_run};
@@ -703,147 +639,15 @@ module kgl_hitdet
     end
   end
 
-  // Hit record s1: capture the results of the hit that left
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      final_valid_q <= '0;
-    end else begin
-      final_valid_q <= {
-        final_valid_q[FINAL_STAGES-1:1], (leave_q == LEAVE_W'(1)) && !abandon_leaving
-      };
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (leave_q == LEAVE_W'(1)) begin
-      for (int channel = 0; channel < int'(CHANNELS); channel++) begin
-        final_energy_q[channel] <= $signed(shaper_hitdet_energy[channel]);
-      end
-      final_found_q <= cft_hitdet_found;
-      final_fraction_q <= cft_hitdet_fraction;
-      final_ts_q <= cft_hitdet_ts;
-      final_qualified_q[1] <= cft_hitdet_over & ~hit_stuck_q;
-      final_flags_q[1] <= '{
-          reserved: 1'b0,
-          stuck: |hit_stuck_q,
-          overrange: hit_overrange_q,
-          pileup: hit_pileup_q
-      };
-    end
-  end
-
-  // s2 best of channels 0 and 1, and of 2 and 3, lower channel on a tie
-  always_ff @(posedge clk) begin
-    logic [CHANNELS-1:0] qualified;
-    qualified = final_qualified_q[1];
-    pair_low_valid_s2  <= qualified[0] || qualified[1];
-    pair_high_valid_s2 <= qualified[2] || qualified[3];
-    if (qualified[1] && (!qualified[0] || (final_energy_q[1] > final_energy_q[0]))) begin
-      pair_low_s2 <= 2'd1;
-      pair_low_energy_s2 <= final_energy_q[1];
-    end else begin
-      pair_low_s2 <= 2'd0;
-      pair_low_energy_s2 <= final_energy_q[0];
-    end
-    if (qualified[3] && (!qualified[2] || (final_energy_q[3] > final_energy_q[2]))) begin
-      pair_high_s2 <= 2'd3;
-      pair_high_energy_s2 <= final_energy_q[3];
-    end else begin
-      pair_high_s2 <= 2'd2;
-      pair_high_energy_s2 <= final_energy_q[2];
-    end
-    for (int channel = 0; channel < int'(CHANNELS); channel++) begin
-      final_energy_bits_q[2][channel] <= final_energy_q[channel];
-    end
-    final_qualified_q[2] <= final_qualified_q[1];
-    final_flags_q[2] <= final_flags_q[1];
-  end
-
-  // s3 timing channel
-  always_ff @(posedge clk) begin
-    timed_s3 <= pair_low_valid_s2 || pair_high_valid_s2;
-    if (pair_high_valid_s2 && (!pair_low_valid_s2 || (pair_high_energy_s2 > pair_low_energy_s2)))
-    begin
-      timing_channel_q[3] <= pair_high_s2;
-      timing_energy_s3 <= pair_high_energy_s2;
-    end else begin
-      timing_channel_q[3] <= pair_low_s2;
-      timing_energy_s3 <= pair_low_energy_s2;
-    end
-    final_energy_bits_q[3] <= final_energy_bits_q[2];
-    final_qualified_q[3] <= final_qualified_q[2];
-    final_flags_q[3] <= final_flags_q[2];
-  end
-
-  // s4 crossing of the timing channel, walk bin shift
-  always_ff @(posedge clk) begin
-    timed_s4 <= timed_s3;
-    found_s4 <= final_found_q[timing_channel_q[3]];
-    fraction_s4 <= final_fraction_q[timing_channel_q[3]];
-    ts_s4 <= final_ts_q[timing_channel_q[3]];
-    timing_energy_s4 <= timing_energy_s3;
-    shifted_s4 <= timing_energy_s3 >>> ctrl_lane_cfg.walk_shift;
-    timing_channel_q[4] <= timing_channel_q[3];
-    final_energy_bits_q[4] <= final_energy_bits_q[3];
-    final_qualified_q[4] <= final_qualified_q[3];
-    final_flags_q[4] <= final_flags_q[3];
-  end
-
-  // s5 walk entry and crossing time
-  always_comb begin
-    walk_bin_s4 = shifted_s4[4:0];
-    if (timing_energy_s4 <= 0) begin
-      walk_bin_s4 = '0;
-    end else if (shifted_s4 > E_W'(WALK_ENTRIES - 1)) begin
-      walk_bin_s4 = 5'(WALK_ENTRIES - 1);
-    end
-  end
-
-  assign hitdet_cft_walk_index = walk_bin_s4;
-
-  always_ff @(posedge clk) begin
-    drop_no_time_s5 <= !timed_s4 || !found_s4;
-    crossing_time_s5 <= {ts_s4, FRACTION_W'(0)} - TIME_W'(fraction_s4);
-    walk_s5 <= ctrl_lane_cfg.table_bypass ? '0 : $signed(cft_hitdet_walk);
-    timing_channel_q[5] <= timing_channel_q[4];
-    final_energy_bits_q[5] <= final_energy_bits_q[4];
-    final_qualified_q[5] <= final_qualified_q[4];
-    final_flags_q[5] <= final_flags_q[4];
-  end
-
-  // s6 hit record or drop. A rejected pile-up hit is counted once, as
-  // pile-up, even when it also has no time.
-  assign drop_reject  = final_flags_q[FINAL_STAGES].pileup && ctrl_lane_cfg.pileup_reject;
-  assign drop_no_time = !drop_reject && drop_no_time_s5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_build_hit_valid <= 1'b0;
-    end else begin
-      lane_build_hit_valid <= final_valid_q[FINAL_STAGES] && !drop_reject && !drop_no_time;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (final_valid_q[FINAL_STAGES]) begin
-      lane_build_hit.time_stamp <= crossing_time_s5 + TIME_W'(walk_s5);
-      for (int channel = 0; channel < int'(CHANNELS); channel++) begin
-        // Explicit sign fill, because an element of the packed energy array is
-        // unsigned and a cast there was seen to fill with zeros
-        lane_build_hit.energy[channel] <= {
-          {(ENERGY_CH_W - E_W + 1) {final_energy_bits_q[FINAL_STAGES][channel][E_W-1]}},
-          final_energy_bits_q[FINAL_STAGES][channel][E_W-2:0]
-        };
-      end
-      lane_build_hit.timing_channel <= timing_channel_q[FINAL_STAGES];
-      lane_build_hit.qualified <= final_qualified_q[FINAL_STAGES];
-      lane_build_hit.flags <= final_flags_q[FINAL_STAGES];
-    end
-  end
+  // Hit record launch, after the flags of instant a + Heff - 1 are in
+  assign hitdet_record_launch = (leave_q == LEAVE_W'(1)) && !abandon_leaving;
+  assign hitdet_record_stuck = hit_stuck_q;
+  assign hitdet_record_overrange = hit_overrange_q;
+  assign hitdet_record_pileup = hit_pileup_q;
 
   // Events. A reject recount that meets a pile-up arrival waits one cycle.
   assign pileup_step = step && pileup_arrival;
-  assign recount_due = (final_valid_q[FINAL_STAGES] && drop_reject) || recount_pending_q;
+  assign recount_due = record_hitdet_reject || recount_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -860,7 +664,7 @@ module kgl_hitdet
       pileup_event_q <= pileup_step || recount_due;
       recount_pending_q <= pileup_step && recount_due;
       drain_event_q <= drain_arrival || abandon || abandon_leaving;
-      no_time_event_q <= final_valid_q[FINAL_STAGES] && drop_no_time;
+      no_time_event_q <= record_hitdet_no_time;
       dead_event_q <= dead_emit;
     end
   end
@@ -874,7 +678,7 @@ module kgl_hitdet
 
   // Status and handshake
   assign lane_ctrl_state = state_q;
-  assign lane_ctrl_idle = (state_q != BLOCK_BUSY) && (leave_q == '0) && (final_valid_q == '0);
+  assign lane_ctrl_idle = (state_q != BLOCK_BUSY) && (leave_q == '0) && !record_hitdet_busy;
   assign lane_ctrl_commit_ack = ack_q;
   assign lane_ctrl_apply = apply_q;
 

@@ -48,6 +48,7 @@ module kgl_ingress
   localparam int unsigned PART_W = S_W + 9;
   localparam int unsigned PRODUCT_W = SAMPLE_WIDTH + 19;
   localparam int unsigned GAIN_SHIFT = 14;
+  localparam logic [PRODUCT_W-1:0] GAIN_ROUND = PRODUCT_W'(1) << (GAIN_SHIFT - 1);
 
   typedef enum logic [1:0] {
     LOCK_OFF  = 2'd0,
@@ -88,7 +89,7 @@ module kgl_ingress
   logic [GAIN_W-1:0] gain_s3;
   logic [STUCK_LIMIT_W-1:0] stuck_limit_s4;
   kgl_lane_cfg_t cfg_unused;
-  logic signed [S_W-1:0] pedestal_s2;
+  logic [SAMPLE_WIDTH-1:0] pedestal_s2;
   logic signed [S_W-1:0] s_s3;
   logic overrange_s2;
   logic same_s2;
@@ -100,12 +101,15 @@ module kgl_ingress
   logic [CHANNELS-1:0] stuck_q;
   logic stuck_s4;
   logic stuck_before_s4;
+  logic signed [PART_W-1:0] s_wide_s3;
+  logic signed [PART_W-1:0] gain_low_s3;
+  logic signed [PART_W-1:0] gain_high_s3;
   logic signed [PART_W-1:0] part_low_s4;
   logic signed [PART_W-1:0] part_high_s4;
   logic signed [PRODUCT_W-1:0] product_s4;
-  logic signed [PRODUCT_W-1:0] x_full_s4;
   logic signed [X_W-1:0] x_s5;
-  logic [PRODUCT_W-X_W-1:0] x_top_unused;
+  logic [GAIN_SHIFT-1:0] x_low_unused;
+  logic [PRODUCT_W-GAIN_SHIFT-X_W-1:0] x_top_unused;
 
   // Input register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -250,9 +254,9 @@ module kgl_ingress
   end
 
   // s2 pedestal, overrange and code compare
-  assign pedestal_s2 = S_W'((token_s2.epoch == lane_epoch) ?
+  assign pedestal_s2 = (token_s2.epoch == lane_epoch) ?
       ctrl_lane_cfg.channel[token_s2.channel].pedestal[SAMPLE_WIDTH-1:0] :
-      lane_cfg_hold.channel[token_s2.channel].pedestal[SAMPLE_WIDTH-1:0]);
+      lane_cfg_hold.channel[token_s2.channel].pedestal[SAMPLE_WIDTH-1:0];
   assign overrange_s2 = (raw_s2 == '0) || (raw_s2 == '1);
   assign same_s2 = raw_s2 == previous_raw_q[token_s2.channel];
 
@@ -275,7 +279,7 @@ module kgl_ingress
 
   // The gain is picked a stage ahead of its multiply, like 1/tau in the MWD
   always_ff @(posedge clk) begin
-    s_s3 <= S_W'(raw_s2) - pedestal_s2;
+    s_s3 <= {1'b0, raw_s2} - {1'b0, pedestal_s2};
     same_s3 <= same_s2;
     gain_s3 <= (token_s2.epoch == lane_epoch) ? ctrl_lane_cfg.channel[token_s2.channel].gain :
         lane_cfg_hold.channel[token_s2.channel].gain;
@@ -306,19 +310,25 @@ module kgl_ingress
     end
   end
 
+  assign s_wide_s3 = {{(PART_W - S_W) {s_s3[S_W-1]}}, s_s3};
+  assign gain_low_s3 = {{(PART_W - 8) {1'b0}}, gain_s3[7:0]};
+  assign gain_high_s3 = {{(PART_W - (GAIN_W - 8)) {1'b0}}, gain_s3[GAIN_W-1:8]};
+
   always_ff @(posedge clk) begin
-    part_low_s4  <= s_s3 * $signed({1'b0, gain_s3[7:0]});
-    part_high_s4 <= s_s3 * $signed({1'b0, gain_s3[GAIN_W-1:8]});
+    part_low_s4  <= s_wide_s3 * gain_low_s3;
+    part_high_s4 <= s_wide_s3 * gain_high_s3;
     run_s4       <= run_s3;
   end
 
   // s4 x and stuck state
   assign stuck_limit_s4 = (token_s4.epoch == lane_epoch) ? ctrl_lane_cfg.stuck_limit :
       lane_cfg_hold.stuck_limit;
-  assign product_s4 = (PRODUCT_W'(part_high_s4) <<< 8) + PRODUCT_W'(part_low_s4) +
-      PRODUCT_W'(1 << (GAIN_SHIFT - 1));
-  assign x_full_s4 = product_s4 >>> GAIN_SHIFT;
-  assign x_top_unused = x_full_s4[PRODUCT_W-1:X_W];
+  assign product_s4 = {{(PRODUCT_W - PART_W - 8) {part_high_s4[PART_W-1]}}, part_high_s4, 8'd0} +
+      {{(PRODUCT_W - PART_W) {part_low_s4[PART_W-1]}}, part_low_s4} + GAIN_ROUND;
+
+  // |x| < 2^(SW+2), so the bits above x are sign copies
+  assign x_low_unused = product_s4[GAIN_SHIFT-1:0];
+  assign x_top_unused = product_s4[PRODUCT_W-1:GAIN_SHIFT+X_W];
   assign stuck_s4 = (stuck_limit_s4 != '0) && (run_s4 >= stuck_limit_s4);
   assign stuck_before_s4 = (token_s4.age != '0) && stuck_q[token_s4.channel];
 
@@ -338,7 +348,7 @@ module kgl_ingress
   end
 
   always_ff @(posedge clk) begin
-    x_s5 <= x_full_s4[X_W-1:0];
+    x_s5 <= product_s4[GAIN_SHIFT+:X_W];
   end
 
   assign ingress_hitdet_locked = lock_q == LOCK_ON;

@@ -15,6 +15,7 @@ module kgl_lane
 
     // Time base and run state from kgl_ctrl
     input kgl_count_t ctrl_lane_time_count,
+    input logic ctrl_lane_time_step,
     input logic ctrl_lane_run,
     input logic ctrl_lane_snapshot_enable,
 
@@ -75,18 +76,23 @@ module kgl_lane
   logic signed [HW-1:0] mwd_lane_y_s15;
   logic [CHANNELS-1:0][HW-1:0] mwd_shaper_y_old_s16;
   logic [CHANNELS-1:0][HW-1:0] mwd_cft_y_delayed_s17;
+  logic signed [X_W-1:0] mwd_arrival_x_s6;
+  logic [INV_TAU_W-1:0] mwd_arrival_inv_tau1_s6;
+
+  // Arrival detector
+  logic arrival_hitdet_arrival_s17;
 
   // Shaper
   logic shaper_lane_over_s16;
   logic shaper_hitdet_base_update;
-  logic [CHANNELS-1:0][E_W-1:0] shaper_hitdet_energy;
+  logic [CHANNELS-1:0][E_W-1:0] shaper_record_energy;
 
   // CFT
-  logic [CHANNELS-1:0] cft_hitdet_found;
-  logic [CHANNELS-1:0] cft_hitdet_over;
-  logic [CHANNELS-1:0][FRACTION_W-1:0] cft_hitdet_fraction;
-  kgl_count_t [CHANNELS-1:0] cft_hitdet_ts;
-  logic [WALK_W-1:0] cft_hitdet_walk;
+  logic [CHANNELS-1:0] cft_record_found;
+  logic [CHANNELS-1:0] cft_record_over;
+  logic [CHANNELS-1:0][FRACTION_W-1:0] cft_record_fraction;
+  kgl_count_t [CHANNELS-1:0] cft_record_ts;
+  logic [WALK_W-1:0] cft_record_walk;
 
   // Hit detector
   logic hitdet_ingress_clear;
@@ -99,13 +105,22 @@ module kgl_lane
   logic hitdet_cft_search_start;
   logic [SEQ_W-1:0] hitdet_cft_search_seq;
   logic hitdet_cft_search_stop;
-  logic [4:0] hitdet_cft_walk_index;
+  logic hitdet_record_launch;
+  logic [CHANNELS-1:0] hitdet_record_stuck;
+  logic hitdet_record_overrange;
+  logic hitdet_record_pileup;
   logic hitdet_ctrl_arrival;
   logic hitdet_ctrl_hit_opened;
   logic hitdet_ctrl_pileup;
   logic hitdet_ctrl_drain_loss;
   logic hitdet_ctrl_no_time;
   logic hitdet_ctrl_dead_time;
+
+  // Hit record
+  logic [4:0] record_cft_walk_index;
+  logic record_hitdet_reject;
+  logic record_hitdet_no_time;
+  logic record_hitdet_busy;
 
   // Snapshots
   logic snapshot_ctrl_drop;
@@ -155,18 +170,35 @@ module kgl_lane
   kgl_mwd #(
       .SAMPLE_WIDTH(SAMPLE_WIDTH)
   ) u_mwd (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ctrl_lane_cfg        (ctrl_lane_cfg),
-      .lane_cfg_hold        (cfg_hold_q),
-      .lane_epoch           (epoch_q),
-      .ingress_mwd_token_s4 (ingress_mwd_token_s4),
-      .ingress_mwd_token_s5 (ingress_mwd_token_s5),
-      .ingress_mwd_x_s5     (ingress_mwd_x_s5),
-      .mwd_lane_token_s15   (mwd_lane_token_s15),
-      .mwd_lane_y_s15       (mwd_lane_y_s15),
-      .mwd_shaper_y_old_s16 (mwd_shaper_y_old_s16),
-      .mwd_cft_y_delayed_s17(mwd_cft_y_delayed_s17)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctrl_lane_cfg          (ctrl_lane_cfg),
+      .lane_cfg_hold          (cfg_hold_q),
+      .lane_epoch             (epoch_q),
+      .ingress_mwd_token_s4   (ingress_mwd_token_s4),
+      .ingress_mwd_token_s5   (ingress_mwd_token_s5),
+      .ingress_mwd_x_s5       (ingress_mwd_x_s5),
+      .mwd_lane_token_s15     (mwd_lane_token_s15),
+      .mwd_lane_y_s15         (mwd_lane_y_s15),
+      .mwd_shaper_y_old_s16   (mwd_shaper_y_old_s16),
+      .mwd_cft_y_delayed_s17  (mwd_cft_y_delayed_s17),
+      .mwd_arrival_x_s6       (mwd_arrival_x_s6),
+      .mwd_arrival_inv_tau1_s6(mwd_arrival_inv_tau1_s6)
+  );
+
+  kgl_arrival #(
+      .SAMPLE_WIDTH(SAMPLE_WIDTH)
+  ) u_arrival (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ctrl_lane_cfg             (ctrl_lane_cfg),
+      .lane_cfg_hold             (cfg_hold_q),
+      .lane_epoch                (epoch_q),
+      .ingress_mwd_token_s5      (ingress_mwd_token_s5),
+      .ingress_mwd_x_s5          (ingress_mwd_x_s5),
+      .mwd_arrival_x_s6          (mwd_arrival_x_s6),
+      .mwd_arrival_inv_tau1_s6   (mwd_arrival_inv_tau1_s6),
+      .arrival_hitdet_arrival_s17(arrival_hitdet_arrival_s17)
   );
 
   kgl_shaper #(
@@ -187,7 +219,7 @@ module kgl_lane
       .shaper_ctrl_baseline_valid(lane_ctrl_baseline_valid),
       .hitdet_shaper_pick_start  (hitdet_shaper_pick_start),
       .hitdet_shaper_pick_seq    (hitdet_shaper_pick_seq),
-      .shaper_hitdet_energy      (shaper_hitdet_energy)
+      .shaper_record_energy      (shaper_record_energy)
   );
 
   kgl_cft #(
@@ -205,63 +237,83 @@ module kgl_lane
       .hitdet_cft_search_start(hitdet_cft_search_start),
       .hitdet_cft_search_seq  (hitdet_cft_search_seq),
       .hitdet_cft_search_stop (hitdet_cft_search_stop),
-      .cft_hitdet_found       (cft_hitdet_found),
-      .cft_hitdet_over        (cft_hitdet_over),
-      .cft_hitdet_fraction    (cft_hitdet_fraction),
-      .cft_hitdet_ts          (cft_hitdet_ts),
-      .hitdet_cft_walk_index  (hitdet_cft_walk_index),
-      .cft_hitdet_walk        (cft_hitdet_walk),
+      .cft_record_found       (cft_record_found),
+      .cft_record_over        (cft_record_over),
+      .cft_record_fraction    (cft_record_fraction),
+      .cft_record_ts          (cft_record_ts),
+      .record_cft_walk_index  (record_cft_walk_index),
+      .cft_record_walk        (cft_record_walk),
       .ctrl_lane_walk_write   (ctrl_lane_walk_write),
       .ctrl_lane_walk_index   (ctrl_lane_walk_index),
       .ctrl_lane_walk_data    (ctrl_lane_walk_data),
       .lane_ctrl_walk_data    (lane_ctrl_walk_data)
   );
 
-  kgl_hitdet #(
+  kgl_hitdet u_hitdet (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ctrl_lane_cfg             (ctrl_lane_cfg),
+      .lane_cfg_hold             (cfg_hold_q),
+      .lane_epoch                (epoch_q),
+      .ctrl_lane_run             (ctrl_lane_run),
+      .ctrl_lane_time_step       (ctrl_lane_time_step),
+      .ctrl_lane_commit          (ctrl_lane_commit),
+      .lane_ctrl_commit_ack      (lane_ctrl_commit_ack),
+      .lane_ctrl_apply           (lane_ctrl_apply),
+      .hitdet_ingress_clear      (hitdet_ingress_clear),
+      .ingress_hitdet_locked     (ingress_hitdet_locked),
+      .mwd_lane_token_s15        (mwd_lane_token_s15),
+      .arrival_hitdet_arrival_s17(arrival_hitdet_arrival_s17),
+      .shaper_lane_over_s16      (shaper_lane_over_s16),
+      .hitdet_shaper_step        (hitdet_shaper_step),
+      .hitdet_shaper_clear       (hitdet_shaper_clear),
+      .hitdet_shaper_window      (hitdet_shaper_window),
+      .hitdet_shaper_quiet       (hitdet_shaper_quiet),
+      .shaper_hitdet_base_update (shaper_hitdet_base_update),
+      .hitdet_shaper_pick_start  (hitdet_shaper_pick_start),
+      .hitdet_shaper_pick_seq    (hitdet_shaper_pick_seq),
+      .hitdet_cft_search_start   (hitdet_cft_search_start),
+      .hitdet_cft_search_seq     (hitdet_cft_search_seq),
+      .hitdet_cft_search_stop    (hitdet_cft_search_stop),
+      .hitdet_record_launch      (hitdet_record_launch),
+      .hitdet_record_stuck       (hitdet_record_stuck),
+      .hitdet_record_overrange   (hitdet_record_overrange),
+      .hitdet_record_pileup      (hitdet_record_pileup),
+      .record_hitdet_reject      (record_hitdet_reject),
+      .record_hitdet_no_time     (record_hitdet_no_time),
+      .record_hitdet_busy        (record_hitdet_busy),
+      .lane_ctrl_state           (lane_ctrl_state),
+      .lane_ctrl_idle            (lane_ctrl_idle),
+      .hitdet_ctrl_arrival       (hitdet_ctrl_arrival),
+      .hitdet_ctrl_hit_opened    (hitdet_ctrl_hit_opened),
+      .hitdet_ctrl_pileup        (hitdet_ctrl_pileup),
+      .hitdet_ctrl_drain_loss    (hitdet_ctrl_drain_loss),
+      .hitdet_ctrl_no_time       (hitdet_ctrl_no_time),
+      .hitdet_ctrl_dead_time     (hitdet_ctrl_dead_time)
+  );
+
+  kgl_hit_record #(
       .SAMPLE_WIDTH(SAMPLE_WIDTH)
-  ) u_hitdet (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .ctrl_lane_cfg            (ctrl_lane_cfg),
-      .lane_cfg_hold            (cfg_hold_q),
-      .lane_epoch               (epoch_q),
-      .ctrl_lane_run            (ctrl_lane_run),
-      .ctrl_lane_time_count     (ctrl_lane_time_count),
-      .ctrl_lane_commit         (ctrl_lane_commit),
-      .lane_ctrl_commit_ack     (lane_ctrl_commit_ack),
-      .lane_ctrl_apply          (lane_ctrl_apply),
-      .hitdet_ingress_clear     (hitdet_ingress_clear),
-      .ingress_hitdet_locked    (ingress_hitdet_locked),
-      .mwd_lane_token_s15       (mwd_lane_token_s15),
-      .mwd_lane_y_s15           (mwd_lane_y_s15),
-      .shaper_lane_over_s16     (shaper_lane_over_s16),
-      .hitdet_shaper_step       (hitdet_shaper_step),
-      .hitdet_shaper_clear      (hitdet_shaper_clear),
-      .hitdet_shaper_window     (hitdet_shaper_window),
-      .hitdet_shaper_quiet      (hitdet_shaper_quiet),
-      .shaper_hitdet_base_update(shaper_hitdet_base_update),
-      .hitdet_shaper_pick_start (hitdet_shaper_pick_start),
-      .hitdet_shaper_pick_seq   (hitdet_shaper_pick_seq),
-      .shaper_hitdet_energy     (shaper_hitdet_energy),
-      .hitdet_cft_search_start  (hitdet_cft_search_start),
-      .hitdet_cft_search_seq    (hitdet_cft_search_seq),
-      .hitdet_cft_search_stop   (hitdet_cft_search_stop),
-      .cft_hitdet_found         (cft_hitdet_found),
-      .cft_hitdet_over          (cft_hitdet_over),
-      .cft_hitdet_fraction      (cft_hitdet_fraction),
-      .cft_hitdet_ts            (cft_hitdet_ts),
-      .hitdet_cft_walk_index    (hitdet_cft_walk_index),
-      .cft_hitdet_walk          (cft_hitdet_walk),
-      .lane_ctrl_state          (lane_ctrl_state),
-      .lane_ctrl_idle           (lane_ctrl_idle),
-      .hitdet_ctrl_arrival      (hitdet_ctrl_arrival),
-      .hitdet_ctrl_hit_opened   (hitdet_ctrl_hit_opened),
-      .hitdet_ctrl_pileup       (hitdet_ctrl_pileup),
-      .hitdet_ctrl_drain_loss   (hitdet_ctrl_drain_loss),
-      .hitdet_ctrl_no_time      (hitdet_ctrl_no_time),
-      .hitdet_ctrl_dead_time    (hitdet_ctrl_dead_time),
-      .lane_build_hit_valid     (lane_build_hit_valid),
-      .lane_build_hit           (lane_build_hit)
+  ) u_hit_record (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctrl_lane_cfg          (ctrl_lane_cfg),
+      .hitdet_record_launch   (hitdet_record_launch),
+      .hitdet_record_stuck    (hitdet_record_stuck),
+      .hitdet_record_overrange(hitdet_record_overrange),
+      .hitdet_record_pileup   (hitdet_record_pileup),
+      .shaper_record_energy   (shaper_record_energy),
+      .cft_record_found       (cft_record_found),
+      .cft_record_over        (cft_record_over),
+      .cft_record_fraction    (cft_record_fraction),
+      .cft_record_ts          (cft_record_ts),
+      .record_cft_walk_index  (record_cft_walk_index),
+      .cft_record_walk        (cft_record_walk),
+      .record_hitdet_reject   (record_hitdet_reject),
+      .record_hitdet_no_time  (record_hitdet_no_time),
+      .record_hitdet_busy     (record_hitdet_busy),
+      .lane_build_hit_valid   (lane_build_hit_valid),
+      .lane_build_hit         (lane_build_hit)
   );
 
   // Counter strobes, each event once

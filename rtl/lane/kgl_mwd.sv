@@ -31,7 +31,11 @@ module kgl_mwd
     output kgl_lane_token_t mwd_lane_token_s15,
     output logic signed [HW-1:0] mwd_lane_y_s15,
     output logic [CHANNELS-1:0][HW-1:0] mwd_shaper_y_old_s16,
-    output logic [CHANNELS-1:0][HW-1:0] mwd_cft_y_delayed_s17
+    output logic [CHANNELS-1:0][HW-1:0] mwd_cft_y_delayed_s17,
+
+    // x and 1/tau for the arrival detector
+    output logic signed [X_W-1:0] mwd_arrival_x_s6,
+    output logic [INV_TAU_W-1:0] mwd_arrival_inv_tau1_s6
 );
 
   localparam int unsigned WORD_W = CHANNELS * HW;
@@ -54,12 +58,18 @@ module kgl_mwd
   localparam int unsigned READ_Y_DELAYED = 3;
   localparam int unsigned READS = 4;
 
+  localparam logic [PRODUCT1_W-1:0] ROUND1 = PRODUCT1_W'(1) << (TAU_SHIFT - 1);
+  localparam logic [PRODUCT2_W-1:0] ROUND2 = PRODUCT2_W'(1) << (TAU_SHIFT - 1);
+
+  // The value fits when every bit above the result equals its sign
   function automatic logic signed [HW-1:0] saturate(input logic signed [RAW_W-1:0] value);
-    if (value > RAW_W'(2 ** (HW - 1) - 1)) begin
-      return HW'(2 ** (HW - 1) - 1);
+    logic [RAW_W-HW:0] top;
+    top = value[RAW_W-1:HW-1];
+    if (!value[RAW_W-1] && (top != '0)) begin
+      return {1'b0, {(HW - 1) {1'b1}}};
     end
-    if (value < -RAW_W'(2 ** (HW - 1))) begin
-      return HW'(-(2 ** (HW - 1)));
+    if (value[RAW_W-1] && (top != '1)) begin
+      return {1'b1, {(HW - 1) {1'b0}}};
     end
     return value[HW-1:0];
   endfunction
@@ -107,6 +117,9 @@ module kgl_mwd
   logic signed [HW-1:0] x_old_s6;
   logic signed [S1_W-1:0] sum1_s6;
   logic signed [S1_W-1:0] sum1_q[CHANNELS];
+  logic signed [PART1_W-1:0] sum1_wide_s6;
+  logic signed [PART1_W-1:0] tau1_low_s6;
+  logic signed [PART1_W-1:0] tau1_high_s6;
   logic signed [D_W-1:0] diff1_s7;
   logic signed [S1_W-1:0] sum1_s7;
   logic signed [PART1_W-1:0] part1_low_s7;
@@ -121,6 +134,9 @@ module kgl_mwd
   logic signed [HW-1:0] y1_old_s11;
   logic signed [S2_W-1:0] sum2_s11;
   logic signed [S2_W-1:0] sum2_q[CHANNELS];
+  logic signed [PART2_W-1:0] sum2_wide_s11;
+  logic signed [PART2_W-1:0] tau2_low_s11;
+  logic signed [PART2_W-1:0] tau2_high_s11;
   logic signed [D_W-1:0] diff2_s12;
   logic signed [S2_W-1:0] sum2_s12;
   logic signed [PART2_W-1:0] part2_low_s12;
@@ -234,7 +250,7 @@ module kgl_mwd
   // Gathered writes on channel 3
   always_ff @(posedge clk) begin
     if ((token_s5.kind == TOKEN_SAMPLE) && (token_s5.channel != 2'd3)) begin
-      x_gather_q[token_s5.channel] <= HW'(ingress_mwd_x_s5);
+      x_gather_q[token_s5.channel] <= {{(HW - X_W) {ingress_mwd_x_s5[X_W-1]}}, ingress_mwd_x_s5};
     end
     if ((token_q[10].kind == TOKEN_SAMPLE) && (token_q[10].channel != 2'd3)) begin
       y1_gather_q[token_q[10].channel] <= y1_q[10];
@@ -247,7 +263,7 @@ module kgl_mwd
   always_comb begin
     write_request[0] = (token_s5.kind == TOKEN_SAMPLE) && (token_s5.channel == 2'd3);
     write_addr[0] = {REGION_X, token_s5.seq[OFFSET_W-1:0]};
-    write_data[0] = {HW'(ingress_mwd_x_s5), x_gather_q};
+    write_data[0] = {{(HW - X_W) {ingress_mwd_x_s5[X_W-1]}}, ingress_mwd_x_s5, x_gather_q};
     write_request[1] = (token_q[10].kind == TOKEN_SAMPLE) && (token_q[10].channel == 2'd3);
     write_addr[1] = {REGION_Y1, token_q[10].seq[OFFSET_W-1:0]};
     write_data[1] = {y1_q[10], y1_gather_q};
@@ -288,23 +304,27 @@ module kgl_mwd
   end
 
   assign x_old_s6 = scatter_q[READ_X][token_q[6].channel*HW+:HW];
-  assign sum1_s6  = (token_q[6].age == '0) ? '0 : sum1_q[token_q[6].channel];
+  assign sum1_s6 = (token_q[6].age == '0) ? '0 : sum1_q[token_q[6].channel];
+
+  assign sum1_wide_s6 = {{(PART1_W - S1_W) {sum1_s6[S1_W-1]}}, sum1_s6};
+  assign tau1_low_s6 = {{(PART1_W - 8) {1'b0}}, inv_tau1_s6[7:0]};
+  assign tau1_high_s6 = {{(PART1_W - (INV_TAU_W - 8)) {1'b0}}, inv_tau1_s6[INV_TAU_W-1:8]};
 
   always_ff @(posedge clk) begin
-    diff1_s7 <= D_W'(x_s6) - D_W'(x_old_s6);
+    diff1_s7 <= {{(D_W - X_W) {x_s6[X_W-1]}}, x_s6} - {{(D_W - HW) {x_old_s6[HW-1]}}, x_old_s6};
     sum1_s7 <= sum1_s6;
-    part1_low_s7 <= sum1_s6 * $signed({1'b0, inv_tau1_s6[7:0]});
-    part1_high_s7 <= sum1_s6 * $signed({1'b0, inv_tau1_s6[INV_TAU_W-1:8]});
+    part1_low_s7 <= sum1_wide_s6 * tau1_low_s6;
+    part1_high_s7 <= sum1_wide_s6 * tau1_high_s6;
   end
 
   // s7 product, running sum update
-  assign product1_s7 = (PRODUCT1_W'(part1_high_s7) <<< 8) + PRODUCT1_W'(part1_low_s7) +
-      PRODUCT1_W'(1 << (TAU_SHIFT - 1));
+  assign product1_s7 = {{(PRODUCT1_W - PART1_W - 8) {part1_high_s7[PART1_W-1]}}, part1_high_s7, 8'd0} +
+      {{(PRODUCT1_W - PART1_W) {part1_low_s7[PART1_W-1]}}, part1_low_s7} + ROUND1;
   assign product1_low_unused = product1_s7[TAU_SHIFT-1:0];
 
   always_ff @(posedge clk) begin
     if (token_q[7].kind == TOKEN_SAMPLE) begin
-      sum1_q[token_q[7].channel] <= sum1_s7 + S1_W'(diff1_s7);
+      sum1_q[token_q[7].channel] <= sum1_s7 + {{(S1_W - D_W) {diff1_s7[D_W-1]}}, diff1_s7};
     end
   end
 
@@ -315,8 +335,9 @@ module kgl_mwd
 
   // s8 sum, s9 saturation
   always_ff @(posedge clk) begin
-    y1_raw_s9 <= RAW_W'(diff1_s8) + RAW_W'(tau1_s8);
-    y1_q[10]  <= saturate(y1_raw_s9);
+    y1_raw_s9 <= {{(RAW_W - D_W) {diff1_s8[D_W-1]}}, diff1_s8} +
+        {{(RAW_W - Q1_W) {tau1_s8[Q1_W-1]}}, tau1_s8};
+    y1_q[10] <= saturate(y1_raw_s9);
     for (int stage = 11; stage <= 14; stage++) begin
       y1_q[stage] <= y1_q[stage-1];
     end
@@ -324,23 +345,27 @@ module kgl_mwd
 
   // s11 second difference, running sum and partial products
   assign y1_old_s11 = scatter_q[READ_Y1][token_q[11].channel*HW+:HW];
-  assign sum2_s11   = (token_q[11].age == '0) ? '0 : sum2_q[token_q[11].channel];
+  assign sum2_s11 = (token_q[11].age == '0) ? '0 : sum2_q[token_q[11].channel];
+
+  assign sum2_wide_s11 = {{(PART2_W - S2_W) {sum2_s11[S2_W-1]}}, sum2_s11};
+  assign tau2_low_s11 = {{(PART2_W - 8) {1'b0}}, inv_tau2_s11[7:0]};
+  assign tau2_high_s11 = {{(PART2_W - (INV_TAU_W - 8)) {1'b0}}, inv_tau2_s11[INV_TAU_W-1:8]};
 
   always_ff @(posedge clk) begin
-    diff2_s12 <= D_W'(y1_q[11]) - D_W'(y1_old_s11);
+    diff2_s12 <= {y1_q[11][HW-1], y1_q[11]} - {y1_old_s11[HW-1], y1_old_s11};
     sum2_s12 <= sum2_s11;
-    part2_low_s12 <= sum2_s11 * $signed({1'b0, inv_tau2_s11[7:0]});
-    part2_high_s12 <= sum2_s11 * $signed({1'b0, inv_tau2_s11[INV_TAU_W-1:8]});
+    part2_low_s12 <= sum2_wide_s11 * tau2_low_s11;
+    part2_high_s12 <= sum2_wide_s11 * tau2_high_s11;
   end
 
   // s12 product, running sum update
-  assign product2_s12 = (PRODUCT2_W'(part2_high_s12) <<< 8) + PRODUCT2_W'(part2_low_s12) +
-      PRODUCT2_W'(1 << (TAU_SHIFT - 1));
+  assign product2_s12 = {{(PRODUCT2_W - PART2_W - 8) {part2_high_s12[PART2_W-1]}}, part2_high_s12, 8'd0} +
+      {{(PRODUCT2_W - PART2_W) {part2_low_s12[PART2_W-1]}}, part2_low_s12} + ROUND2;
   assign product2_low_unused = product2_s12[TAU_SHIFT-1:0];
 
   always_ff @(posedge clk) begin
     if (token_q[12].kind == TOKEN_SAMPLE) begin
-      sum2_q[token_q[12].channel] <= sum2_s12 + S2_W'(diff2_s12);
+      sum2_q[token_q[12].channel] <= sum2_s12 + {{(S2_W - D_W) {diff2_s12[D_W-1]}}, diff2_s12};
     end
   end
 
@@ -351,7 +376,8 @@ module kgl_mwd
 
   // s13 sum, s14 saturation or the single-stage bypass
   always_ff @(posedge clk) begin
-    y2_raw_s14 <= RAW_W'(diff2_s13) + RAW_W'(tau2_s13);
+    y2_raw_s14 <= {{(RAW_W - D_W) {diff2_s13[D_W-1]}}, diff2_s13} +
+        {{(RAW_W - Q2_W) {tau2_s13[Q2_W-1]}}, tau2_s13};
     y_s15 <= double_s14 ? saturate(y2_raw_s14) : y1_q[14];
   end
 
@@ -365,5 +391,7 @@ module kgl_mwd
   assign mwd_lane_y_s15 = y_s15;
   assign mwd_shaper_y_old_s16 = scatter_q[READ_Y_OLD];
   assign mwd_cft_y_delayed_s17 = scatter_q[READ_Y_DELAYED];
+  assign mwd_arrival_x_s6 = x_s6;
+  assign mwd_arrival_inv_tau1_s6 = inv_tau1_s6;
 
 endmodule

@@ -36,12 +36,13 @@ module kgl_shaper
     // Energy pick
     input logic hitdet_shaper_pick_start,
     input logic [SEQ_W-1:0] hitdet_shaper_pick_seq,
-    output logic signed [CHANNELS-1:0][E_W-1:0] shaper_hitdet_energy
+    output logic signed [CHANNELS-1:0][E_W-1:0] shaper_record_energy
 );
 
   localparam int unsigned T_W = SAMPLE_WIDTH + 9;
   localparam int unsigned ACC_W = T_W + 7;
   localparam int unsigned COUNT_W = BASELINE_LOG_W + 5;
+  localparam int unsigned CMP_W = ((HW > THRESHOLD_W) ? HW : THRESHOLD_W) + 1;
 
   kgl_lane_token_t token_s16;
   kgl_lane_token_t token_s17;
@@ -52,7 +53,11 @@ module kgl_shaper
   logic signed [T_W-1:0] trap_q[CHANNELS];
   logic signed [T_W-1:0] trap_before_s17;
   logic signed [T_W-1:0] trap_s18;
-  logic signed [THRESHOLD_W-1:0] threshold_s15;
+  logic [THRESHOLD_W-1:0] threshold_s15;
+  logic signed [CMP_W-1:0] y_wide_s15;
+  logic signed [CMP_W-1:0] threshold_wide_s15;
+  logic signed [ACC_W-1:0] base_shifted[CHANNELS];
+  logic [ACC_W-T_W-1:0] base_top_unused[CHANNELS];
 
   logic signed [T_W-1:0] trap_gather_q[CHANNELS];
   logic signed [T_W-1:0] base_q[CHANNELS];
@@ -77,8 +82,10 @@ module kgl_shaper
   kgl_lane_cfg_t cfg_unused;
   kgl_lane_token_t token_unused;
 
-  // Channel trigger
+  // Channel trigger, the threshold unsigned and y signed
   assign threshold_s15 = ctrl_lane_cfg.channel[mwd_lane_token_s15.channel].threshold;
+  assign y_wide_s15 = {{(CMP_W - HW) {mwd_lane_y_s15[HW-1]}}, mwd_lane_y_s15};
+  assign threshold_wide_s15 = {{(CMP_W - THRESHOLD_W) {1'b0}}, threshold_s15};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,23 +101,23 @@ module kgl_shaper
 
   always_ff @(posedge clk) begin
     y_s16 <= mwd_lane_y_s15;
-    shaper_lane_over_s16 <= THRESHOLD_W'(mwd_lane_y_s15) >= threshold_s15;
+    shaper_lane_over_s16 <= y_wide_s15 >= threshold_wide_s15;
   end
 
   // s16 difference, s17 running sum
   assign y_old_s16 = mwd_shaper_y_old_s16[token_s16.channel];
 
   always_ff @(posedge clk) begin
-    diff_s17 <= (HW + 1)'(y_s16) - (HW + 1)'(y_old_s16);
+    diff_s17 <= {y_s16[HW-1], y_s16} - {y_old_s16[HW-1], y_old_s16};
   end
 
   assign trap_before_s17 = (token_s17.age == '0) ? '0 : trap_q[token_s17.channel];
 
   always_ff @(posedge clk) begin
     if (token_s17.kind == TOKEN_SAMPLE) begin
-      trap_q[token_s17.channel] <= trap_before_s17 + T_W'(diff_s17);
+      trap_q[token_s17.channel] <= trap_before_s17 + {{(T_W - HW - 1) {diff_s17[HW]}}, diff_s17};
     end
-    trap_s18 <= trap_before_s17 + T_W'(diff_s17);
+    trap_s18 <= trap_before_s17 + {{(T_W - HW - 1) {diff_s17[HW]}}, diff_s17};
   end
 
   // s18 energy pick
@@ -134,7 +141,8 @@ module kgl_shaper
 
   always_ff @(posedge clk) begin
     if (pick_s18) begin
-      shaper_hitdet_energy[token_s18.channel] <= E_W'(trap_s18) - E_W'(base_q[token_s18.channel]);
+      shaper_record_energy[token_s18.channel] <= {trap_s18[T_W-1], trap_s18} -
+          {base_q[token_s18.channel][T_W-1], base_q[token_s18.channel]};
     end
   end
 
@@ -196,7 +204,15 @@ module kgl_shaper
     end
   end
 
-  // Accumulators, and BASE one cycle after the last window is added
+  // Accumulators, and BASE one cycle after the last window is added. The mean
+  // of T values fits T again, so the top bits of the shifted sum are dropped.
+  always_comb begin
+    for (int channel = 0; channel < int'(CHANNELS); channel++) begin
+      base_shifted[channel] = acc_q[channel] >>> ctrl_lane_cfg.baseline_log;
+      base_top_unused[channel] = base_shifted[channel][ACC_W-1:T_W];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (hitdet_shaper_step && hitdet_shaper_window && window_end) begin
       window_value_q <= trap_gather_q;
@@ -215,10 +231,11 @@ module kgl_shaper
           acc_q[channel]  <= '0;
           base_q[channel] <= '0;
         end else if (update_q) begin
-          base_q[channel] <= T_W'(acc_q[channel] >>> ctrl_lane_cfg.baseline_log);
+          base_q[channel] <= base_shifted[channel][T_W-1:0];
           acc_q[channel]  <= '0;
         end else if (take_window) begin
-          acc_q[channel] <= acc_q[channel] + ACC_W'(window_value_q[channel]);
+          acc_q[channel] <= acc_q[channel] +
+              {{(ACC_W - T_W) {window_value_q[channel][T_W-1]}}, window_value_q[channel]};
         end
       end
     end

@@ -41,6 +41,7 @@ module kgl_top
 
   // Lanes
   kgl_count_t ctrl_lane_time_count;
+  logic ctrl_lane_time_step;
   logic ctrl_lane_run;
   logic ctrl_lane_snapshot_enable;
   kgl_lane_cfg_t [NUM_BLOCKS-1:0] ctrl_lane_cfg;
@@ -130,10 +131,24 @@ module kgl_top
   logic egress_ctrl_singles_drop;
   logic [BLOCK_W-1:0] egress_ctrl_singles_drop_block;
 
+  // Handshake outputs before the reset gate
+  logic ctrl_port_pready;
+  logic ctrl_port_pslverr;
+  logic egress_port_tvalid;
+
   // pprot carries nothing for this slave
   logic [2:0] apb_pprot_unused;
 
   assign apb_pprot_unused = apb_pprot;
+
+  // Handshakes held low in reset
+  // A flop whose reset input is low from power-up without an edge keeps its
+  // start value until the first clock edge in simulation. We gate the
+  // handshake outputs with the synchronized reset, so they are low for the
+  // whole reset even before that edge.
+  assign apb_pready = ctrl_port_pready && rst_sync_n;
+  assign apb_pslverr = ctrl_port_pslverr && rst_sync_n;
+  assign m_axis_tvalid = egress_port_tvalid && rst_sync_n;
 
   kgl_reset_sync u_reset_sync (
       .clk       (clk),
@@ -151,6 +166,7 @@ module kgl_top
         .lane_tag                 (lane_tag[2*block+:2]),
         .lane_valid               (lane_valid[block]),
         .ctrl_lane_time_count     (ctrl_lane_time_count),
+        .ctrl_lane_time_step      (ctrl_lane_time_step),
         .ctrl_lane_run            (ctrl_lane_run),
         .ctrl_lane_snapshot_enable(ctrl_lane_snapshot_enable),
         .ctrl_lane_cfg            (ctrl_lane_cfg[block]),
@@ -292,7 +308,7 @@ module kgl_top
       .egress_ctrl_singles_drop      (egress_ctrl_singles_drop),
       .egress_ctrl_singles_drop_block(egress_ctrl_singles_drop_block),
       .m_axis_tdata                  (m_axis_tdata),
-      .m_axis_tvalid                 (m_axis_tvalid),
+      .m_axis_tvalid                 (egress_port_tvalid),
       .m_axis_tlast                  (m_axis_tlast),
       .m_axis_tready                 (m_axis_tready)
   );
@@ -311,10 +327,11 @@ module kgl_top
       .apb_pwdata                    (apb_pwdata),
       .apb_pstrb                     (apb_pstrb),
       .apb_prdata                    (apb_prdata),
-      .apb_pready                    (apb_pready),
-      .apb_pslverr                   (apb_pslverr),
+      .apb_pready                    (ctrl_port_pready),
+      .apb_pslverr                   (ctrl_port_pslverr),
       .sync                          (sync),
       .ctrl_lane_time_count          (ctrl_lane_time_count),
+      .ctrl_lane_time_step           (ctrl_lane_time_step),
       .ctrl_lane_run                 (ctrl_lane_run),
       .ctrl_lane_snapshot_enable     (ctrl_lane_snapshot_enable),
       .ctrl_lane_cfg                 (ctrl_lane_cfg),
