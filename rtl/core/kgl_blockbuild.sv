@@ -46,7 +46,8 @@ module kgl_blockbuild
   localparam int unsigned LOW_PRODUCT_W = LOW_W + GAIN_W;
   localparam int unsigned HIGH_PRODUCT_W = HIGH_W + GAIN_W;
   localparam int unsigned ROUNDED_W = LOW_PRODUCT_W + 1;
-  localparam int unsigned TOTAL_W = MAGNITUDE_W + GAIN_W;
+  // One bit above the product for the rounding carry at full scale
+  localparam int unsigned TOTAL_W = MAGNITUDE_W + GAIN_W + 1;
   localparam int unsigned TOTAL_HIGH_W = TOTAL_W - LOW_W;
   localparam int unsigned ENERGY_BASE_SHIFT = 14;
   localparam int unsigned LAST_STAGE = 21;

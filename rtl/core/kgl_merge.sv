@@ -61,6 +61,8 @@ module kgl_merge
   logic        [NUM_BLOCKS-1:0] pop_grant;
   logic        [   INDEX_W-1:0] pop_index;
   logic                         pop_any;
+  logic                         pop_valid_q;
+  logic        [   BLOCK_W-1:0] pop_block_q;
 
   kgl_time_t                    horizon_time;
   logic                         active_q;
@@ -106,8 +108,24 @@ module kgl_merge
       .grant_accept(1'b1)
   );
 
-  assign merge_admit_pop_valid = pop_any;
-  assign merge_admit_pop_block = BLOCK_W'(pop_index);
+  // Registered pop
+  // The pop reaches admission a cycle after the grant, so its head moves a
+  // cycle later too. The granted leaf holds the single in its slot by then,
+  // so the stale head is never requested again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_valid_q <= 1'b0;
+      pop_block_q <= '0;
+    end else begin
+      pop_valid_q <= pop_any;
+      if (pop_any) begin
+        pop_block_q <= BLOCK_W'(pop_index);
+      end
+    end
+  end
+
+  assign merge_admit_pop_valid = pop_valid_q;
+  assign merge_admit_pop_block = pop_block_q;
 
   // Leaf slots
   for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
