@@ -165,9 +165,9 @@ themselves.
      - Arrivals are detected on ``A``, the block sum of each channel's first
        deconvolution step over two instants, which has no term from the end
        of an earlier response.
-     - planned: ``tb_kgl_lane`` case ``pairs_m`` (offsets m - 4 to m + 4,
-       ratios 1:1, 4:1 and 1:4, single and double MWD) and
-       ``tb_kgl_top_target2
+     - ``tb_kgl_lane`` cases ``pairs_m_single`` and ``pairs_m_double``
+       (offsets m - 4 to m + 4, ratios 1:1, 4:1 and 1:4). Still failing:
+       ``tb_kgl_top_target2``, listed as a known issue
    * - R8
      - The double-MWD response is bipolar, and its recovery from the negative
        lobe is a rising edge of ``F`` that counted as a second arrival, so
@@ -176,7 +176,8 @@ themselves.
      - Arrivals are detected on ``A``, which has no term of the second MWD,
        so the lobe cannot give an arrival and the former condition on ``Y``
        is gone.
-     - ``tb_kgl_lane`` double-MWD cases
+     - ``tb_kgl_lane`` cases ``double_lobe_16_16``, ``double_lobe_8_24``
+       and ``holdoff_h_double``, ``holdoff_gap_double``
 
 Points that held when worked through: the history RAM slot schedule, the
 block builder's skid buffers, the link budget, two beats per single, and the

@@ -217,6 +217,7 @@ struct kgl_fifo {
 #define KGL_HISTORY 64
 #define KGL_RAW_RING 512
 #define KGL_MAX_SNAPSHOTS 4
+#define KGL_STATE_HISTORY 8
 #define KGL_MAX_CANDIDATES (2 * KGL_MODEL_MAX_BLOCKS)
 
 enum kgl_mode {
@@ -281,8 +282,8 @@ struct kgl_block {
     /* channel chain */
     uint64_t instant;
     struct kgl_channel_state channel[KGL_MODEL_CHANNELS];
-    int64_t sum_history[3];
-    int64_t arrival_previous;
+    int64_t step_previous;
+    int64_t edge_previous;
     int has_arrival;
     uint64_t last_arrival;
     uint16_t raw[KGL_RAW_RING][KGL_MODEL_CHANNELS];
@@ -292,6 +293,10 @@ struct kgl_block {
     struct kgl_open_hit hit;
     int pending;
     int boundary;
+    int start_armed;
+    int start_again;
+    int start_delay;
+    int state_history[KGL_STATE_HISTORY];
     int drain_after_hit;
     int drain_count;
 
@@ -324,6 +329,7 @@ struct kgl_block {
 
     uint32_t counter[KGL_MODEL_COUNTERS];
     struct kgl_fifo hits;
+    struct kgl_fifo built;
     struct kgl_fifo singles_list;
     struct kgl_fifo snapshots;
 };
@@ -430,6 +436,11 @@ size_t kgl_model_hit_count(const struct kgl_model *model, int block);
 const struct kgl_model_hit *kgl_model_hit_peek(const struct kgl_model *model, int block);
 void kgl_model_hit_pop(struct kgl_model *model, int block);
 
+/* Singles of one block as they leave the block builder, kept with the hits */
+size_t kgl_model_built_count(const struct kgl_model *model, int block);
+const struct kgl_model_single *kgl_model_built_peek(const struct kgl_model *model, int block);
+void kgl_model_built_pop(struct kgl_model *model, int block);
+
 /* Expected packets, per class and for singles and snapshots per block */
 size_t kgl_model_expect_count(const struct kgl_model *model, int class_id, int block);
 int kgl_model_expect_peek(const struct kgl_model *model, int class_id, int block,
@@ -467,6 +478,7 @@ int kgl_model_packet_class(int type);
 int kgl_model_observe_beat(struct kgl_model *model, uint64_t data, int last);
 int kgl_model_check_errors(const struct kgl_model *model);
 const char *kgl_model_check_message(const struct kgl_model *model);
+void kgl_model_check_note(struct kgl_model *model, const char *text);
 int kgl_model_check_finish(struct kgl_model *model);
 uint32_t kgl_model_check_skipped(const struct kgl_model *model, int class_id, int block);
 uint32_t kgl_model_check_matched(const struct kgl_model *model, int class_id, int block);
@@ -504,6 +516,12 @@ int kgl_dpi_hit_timing_channel(int id, int block);
 int kgl_dpi_hit_qualified(int id, int block);
 int kgl_dpi_hit_flags(int id, int block);
 void kgl_dpi_hit_pop(int id, int block);
+int kgl_dpi_current(void);
+int kgl_dpi_built_count(int id, int block);
+long long kgl_dpi_built_time(int id, int block);
+int kgl_dpi_built_field(int id, int block, int field);
+void kgl_dpi_built_pop(int id, int block);
+void kgl_dpi_check_note(int id, const char *text);
 int kgl_dpi_expect_count(int id, int class_id, int block);
 int kgl_dpi_expect_length(int id, int class_id, int block);
 long long kgl_dpi_expect_beat(int id, int class_id, int block, int beat);

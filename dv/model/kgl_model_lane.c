@@ -77,12 +77,18 @@ static void drop_snapshots(struct kgl_model *model, int b)
 void kgl_lane_clear(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
+    int index;
 
     memset(block->channel, 0, sizeof block->channel);
-    memset(block->sum_history, 0, sizeof block->sum_history);
     memset(block->raw, 0, sizeof block->raw);
     block->instant = 0;
-    block->arrival_previous = 0;
+    block->step_previous = 0;
+    block->edge_previous = 0;
+    block->start_armed = 0;
+    block->start_again = 0;
+    block->start_delay = 0;
+    for (index = 0; index < KGL_STATE_HISTORY; index++)
+        block->state_history[index] = KGL_MODE_DRAIN;
     block->has_arrival = 0;
     block->last_arrival = 0;
     block->window_position = 0;
@@ -365,21 +371,38 @@ static void start_drain(struct kgl_block *block)
     block->drain_count = 0;
 }
 
-/* Commit start and drain, shared by lane instants and time base instants */
-static void commit_check(struct kgl_model *model, struct kgl_block *block)
+/* A time base step starts a pending commit at a frame boundary, or at every
+ * step while the run bit is clear or frames are off */
+static int commit_start(struct kgl_model *model, struct kgl_block *block)
 {
-    int boundary = !model->global.run || model->global.frame_period == 0 || block->boundary;
+    int start = !model->global.run || model->global.frame_period == 0 || block->boundary;
 
     block->boundary = 0;
-    if (!block->pending || !boundary)
+    return start && block->pending;
+}
+
+/* The locked lane decides at the first channel-3 sample three or more cycles
+ * after the start step, on the state it had five instants earlier */
+static void commit_decide(struct kgl_block *block)
+{
+    int earlier = block->state_history[(block->instant - 5) & (KGL_STATE_HISTORY - 1)];
+
+    block->start_armed = 0;
+    if (earlier != KGL_MODE_IDLE && earlier != KGL_MODE_BUSY) {
+        /* a later start that came before this decision decides at the next instant */
+        if (block->start_again) {
+            block->start_armed = 1;
+            block->start_delay = 0;
+        }
+        block->start_again = 0;
         return;
-    if (block->mode == KGL_MODE_IDLE) {
-        block->pending = 0;
-        start_drain(block);
-    } else if (block->mode == KGL_MODE_BUSY && !block->drain_after_hit) {
-        block->pending = 0;
-        block->drain_after_hit = 1;
     }
+    block->start_again = 0;
+    block->pending = 0;
+    if (block->mode == KGL_MODE_IDLE)
+        start_drain(block);
+    else if (block->mode == KGL_MODE_BUSY)
+        block->drain_after_hit = 1;
 }
 
 static void drain_step(struct kgl_model *model, int b)
@@ -399,8 +422,9 @@ static void lane_instant(struct kgl_model *model, int b)
     uint64_t count = block->partial_count;
     int width = model->sample_width + 4;
     int full = (1 << model->sample_width) - 1;
-    int64_t sum = 0;
-    int64_t difference;
+    int64_t threshold = (int64_t)(config->arrival_threshold & 0xFFFFFu);
+    int64_t step = 0;
+    int64_t edge;
     int overrange = 0;
     int above = 0;
     int arrival;
@@ -418,6 +442,7 @@ static void lane_instant(struct kgl_model *model, int b)
         int raw = block->partial[c];
         int slot = (int)(n & HISTORY_MASK);
         int64_t x;
+        int64_t previous;
         int64_t total;
         int32_t y1;
         int32_t y;
@@ -447,6 +472,9 @@ static void lane_instant(struct kgl_model *model, int b)
             (int64_t)(raw - (int)(setting->pedestal & (uint32_t)full)) * (int64_t)setting->gain + 8192,
             14);
         channel->x[slot] = (int32_t)x;
+        previous = channel->x[(n - 1) & HISTORY_MASK];
+        step += x - previous +
+                kgl_model_floor_shift(previous * (int64_t)setting->inv_tau1 + 32768, 16);
 
         total = 0;
         for (k = 1; k <= config->m1; k++)
@@ -477,17 +505,13 @@ static void lane_instant(struct kgl_model *model, int b)
                        (int64_t)config->cft_fraction * y;
         channel->above = y >= threshold_value(setting->threshold);
         above |= channel->above;
-        sum += y;
     }
 
-    /* leading edge on the block sum */
-    difference = sum - block->sum_history[1];
-    arrival = difference >= (int64_t)(config->arrival_threshold & 0xFFFFFu) &&
-              block->arrival_previous < (int64_t)(config->arrival_threshold & 0xFFFFFu) &&
-              sum >= (int64_t)(config->arrival_threshold & 0xFFFFFu);
-    block->arrival_previous = difference;
-    block->sum_history[1] = block->sum_history[0];
-    block->sum_history[0] = sum;
+    /* leading edge on the deconvolved step, summed over the block and two instants */
+    edge = step + block->step_previous;
+    arrival = edge >= threshold && block->edge_previous < threshold;
+    block->step_previous = step;
+    block->edge_previous = edge;
 
     /* state at this instant */
     if (block->mode == KGL_MODE_BUSY &&
@@ -500,8 +524,10 @@ static void lane_instant(struct kgl_model *model, int b)
             block->mode = KGL_MODE_IDLE;
         }
     }
-    commit_check(model, block);
+    if (block->start_armed && block->start_delay == 0)
+        commit_decide(block);
     state = block->mode;
+    block->state_history[n & (KGL_STATE_HISTORY - 1)] = state;
 
     /* arrival outcome */
     protected_arrival = block->has_arrival &&
@@ -552,6 +578,27 @@ static void lane_instant(struct kgl_model *model, int b)
 
 /* Lane input of one cycle */
 
+/* Phase 0 is the cycle of a time base step. A locked lane decides a started
+ * commit a few cycles later, any other lane drains over the next 32 steps. */
+static void step_start(struct kgl_model *model, int b)
+{
+    struct kgl_block *block = &model->block[b];
+
+    if (!commit_start(model, block))
+        return;
+    if (block->active.enable && block->locked) {
+        if (block->start_armed) {
+            block->start_again = 1;
+        } else {
+            block->start_armed = 1;
+            block->start_delay = 3;
+        }
+    } else if (block->mode == KGL_MODE_IDLE) {
+        block->pending = 0;
+        start_drain(block);
+    }
+}
+
 static void lock_lane(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
@@ -568,6 +615,8 @@ static void lose_lock(struct kgl_model *model, int b)
 
     block->counter[KGL_COUNT_TAG_ERRORS]++;
     block->locked = 0;
+    block->start_armed = 0;
+    block->start_again = 0;
     drop_snapshots(model, b);
     if (block->mode == KGL_MODE_BUSY) {
         block->counter[KGL_COUNT_DRAIN_LOSS]++;
@@ -588,6 +637,8 @@ void kgl_lane_cycle(struct kgl_model *model, int b)
     const struct kgl_model_lane_input *input = &model->lane[b];
     int sample = input->sample & ((1 << model->sample_width) - 1);
 
+    if (model->phase == 0)
+        step_start(model, b);
     if (!block->active.enable)
         return;
     if (!block->locked) {
@@ -609,14 +660,15 @@ void kgl_lane_cycle(struct kgl_model *model, int b)
     block->expected_tag = (input->tag + 1) & 3;
     if (input->tag == 3)
         lane_instant(model, b);
+    if (block->start_delay > 0)
+        block->start_delay--;
 }
 
-/* Time base instant of a block whose lane is not locked */
+/* Time base step of a block whose lane is disabled or not locked */
 void kgl_lane_tick(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
 
-    commit_check(model, block);
     if (block->mode != KGL_MODE_DRAIN)
         return;
     if (model->global.run)

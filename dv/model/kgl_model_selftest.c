@@ -616,17 +616,18 @@ static void test_lanes(void)
     model->global.coarse_offset[2] = 0x3C0;
     model->global.window = 80;
     model->global.singles = 1;
-    kgl_model_commit(model, 7);
 
     for (cycle = 0; cycle < 4 * 2000; cycle++) {
         uint64_t count = kgl_model_count(model);
         int tag = kgl_model_phase(model);
 
+        if (cycle == 1)
+            kgl_model_commit(model, 7);
         if (count == 45 && tag == 0)
             kgl_model_set_run(model, 1);
-        if (count == 31 && tag == 0)
-            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_DRAIN);
         if (count == 32 && tag == 0)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_DRAIN);
+        if (count == 33 && tag == 0)
             CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_UNLOCKED);
         for (block = 0; block < 3; block++)
             kgl_model_lane(model, block, 1, tag, stimulus(block, tag, count));
@@ -634,7 +635,7 @@ static void test_lanes(void)
     }
     kgl_model_finish(model);
 
-    /* the commit drains for 32 instants, then the lane settles */
+    /* the commit written in cycle 0 starts at the step to 1 and applies at the step to 33 */
     CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_IDLE);
     CHECK_EQ(kgl_model_heff(model, 0), 24);
 
@@ -932,6 +933,110 @@ static void test_stuck(void)
     kgl_model_free(model);
 }
 
+/* Arrivals are found on A, the block sum over two instants of each channel's
+ * first deconvolution step. With m1 = m2 = 4, L = 2 and d = 1, settle ends at
+ * 10 in single mode and at 14 in double mode. */
+static void test_arrival(int double_mwd)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    const struct kgl_model_hit *hit;
+    int raw[4] = {1000, 1000, 1000, 1000};
+    int n;
+    int c;
+
+    config->double_mwd = double_mwd;
+    config->m1 = 4;
+    config->m2 = 4;
+    config->trap_length = 2;
+    config->cft_delay = 1;
+    config->baseline_log = 0;
+    config->arrival_threshold = 700;
+    for (c = 0; c < 4; c++) {
+        config->channel[c].pedestal = 1000;
+        config->channel[c].threshold = 500;
+    }
+    config->channel[0].inv_tau1 = 8192;
+    enable_now(model, 0);
+    kgl_model_set_run(model, 1);
+
+    /* channel 0 steps by 2000 at 20 and its rounded tail term is 250 from 21 on */
+    for (n = 0; n < 22; n++) {
+        raw[0] = n >= 20 ? 3000 : 1000;
+        feed_instant(model, raw);
+        if (n == 19)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_IDLE);
+        if (n == 20)
+            CHECK_EQ(model->block[0].edge_previous, 2000);
+    }
+    CHECK_EQ(model->block[0].edge_previous, 2250);
+
+    /* Channel 1 steps at 24 = 20 + m1, where the single-MWD y of channel 0 drops
+     * by its step and hides the edge in the block sum of y. A still sees it. In
+     * double mode no step follows, and the lobe of y from 24 on gives no arrival. */
+    for (n = 22; n < 80; n++) {
+        raw[0] = 3000;
+        raw[1] = (!double_mwd && n >= 24) ? 1600 : 1000;
+        feed_instant(model, raw);
+        if (n == 24)
+            CHECK_EQ(model->block[0].edge_previous, double_mwd ? 500 : 1100);
+    }
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_PILEUP), double_mwd ? 0 : 1);
+    CHECK_EQ(kgl_model_hit_count(model, 0), 1);
+    hit = kgl_model_hit_peek(model, 0);
+    if (hit != NULL) {
+        CHECK_EQ(hit->arrival_count, 20);
+        CHECK_EQ(hit->flags, double_mwd ? 0u : KGL_MODEL_FLAG_PILEUP);
+    }
+    kgl_model_free(model);
+}
+
+/* A locked block decides a commit at the first instant whose channel 3 comes
+ * three or more cycles after the start step, on its state five instants
+ * earlier. With skew 1 channel 3 falls on the step cycle itself, so the
+ * decision moves one instant later. Settle after the first apply ends at 60. */
+static void test_commit_locked(int skew)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    int raw[4] = {1000, 1000, 1000, 1000};
+    int first_drain = -1;
+    int n;
+    int c;
+
+    config->m1 = 2;
+    config->trap_length = 2;
+    config->cft_delay = 1;
+    config->baseline_log = 0;
+    config->arrival_threshold = 500;
+    for (c = 0; c < 4; c++)
+        config->channel[c].pedestal = 1000;
+    enable_now(model, 0);
+    run_cycles(model, skew);
+
+    /* commit written in the cycle of channel 3 of instant 19 */
+    for (n = 0; n < 100; n++) {
+        if (n == 20 || n == 63)
+            kgl_model_commit(model, 1);
+        feed_instant(model, raw);
+        if (kgl_model_state(model, 0) == KGL_MODEL_DRAIN && first_drain < 0)
+            first_drain = n;
+        if (n == 20 + skew)
+            CHECK_EQ(first_drain, 20 + skew);
+        if (n == 51 + skew)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_SETTLE);
+        if (n == 60 + skew)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_IDLE);
+        if (n == 65 + skew) {
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_IDLE);
+            CHECK_EQ(kgl_model_pending(model), 1);
+        }
+        if (n == 66 + skew)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_DRAIN);
+    }
+    kgl_model_free(model);
+}
+
 /* Packets, the register header and the checker */
 
 static void test_packets(void)
@@ -1099,6 +1204,10 @@ int main(void)
     test_hit_ranges();
     test_baseline();
     test_stuck();
+    test_arrival(0);
+    test_arrival(1);
+    test_commit_locked(0);
+    test_commit_locked(1);
     test_packets();
     test_checker();
     test_registers();

@@ -160,7 +160,7 @@ def mwd_real(x, m, inv_tau):
 
 
 def filter_block(codes, config, fixed):
-    """y, T and C of one block from its raw codes (instants x 4)."""
+    """x, y, T and C of one block from its raw codes (instants x 4)."""
     if fixed:
         history_width = config.sample_width + 4
         s = codes.astype(np.int64) - np.asarray(config.pedestal, dtype=np.int64)
@@ -177,17 +177,22 @@ def filter_block(codes, config, fixed):
             y = mwd_real(y, config.m2, np.asarray(config.inv_tau2) / 65536.0)
         trapezoid = lfilter(np.ones(config.window), [1.0], y, axis=0)
         cft = delayed(y, config.delay) - (config.fraction / 256.0) * y
-    return y, trapezoid, cft
+    return x, y, trapezoid, cft
 
 
 # Block state
 
-def find_arrivals(y, threshold):
-    total = y.sum(axis=1)
-    edge = total - delayed(total, 2)
-    above = edge >= threshold
-    previous = np.concatenate([[0 >= threshold], above[:-1]])
-    return np.flatnonzero(above & ~previous & (total >= threshold))
+def find_arrivals(x, config, fixed):
+    previous = delayed(x, 1)
+    if fixed:
+        tail = (previous * np.asarray(config.inv_tau1, dtype=np.int64) + (1 << 15)) >> 16
+    else:
+        tail = previous * (np.asarray(config.inv_tau1) / 65536.0)
+    step = (x - previous + tail).sum(axis=1)
+    edge = step + delayed(step, 1)
+    above = edge >= config.arrival_thresh
+    before = np.concatenate([[0 >= config.arrival_thresh], above[:-1]])
+    return np.flatnonzero(above & ~before)
 
 
 def quiet_instants(y, config, arrivals, busy):
@@ -261,13 +266,13 @@ def run_block(block, codes, config, fixed=False, shared=False):
     """Hits of one block that leave the lane with a time; instant 0 follows the clear.
 
     With shared set, arrivals, quiet instants and qualification are decided on
-    the fixed-point y, so only the values differ from the fixed-point chain.
+    the fixed-point x and y, so only the values differ from the fixed-point chain.
     """
     count = len(codes)
-    y, trapezoid, cft = filter_block(codes, config, fixed)
+    x, y, trapezoid, cft = filter_block(codes, config, fixed)
     if shared and not fixed:
-        y = filter_block(codes, config, True)[0]
-    arrivals = find_arrivals(y, config.arrival_thresh)
+        x, y = filter_block(codes, config, True)[:2]
+    arrivals = find_arrivals(x, config, fixed or shared)
 
     # Settle ends at the first baseline update, before any hit can open.
     busy = np.zeros(count, dtype=bool)

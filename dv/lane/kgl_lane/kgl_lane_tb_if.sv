@@ -14,6 +14,7 @@ interface kgl_lane_tb_if
 
   // Controller side
   kgl_count_t ctrl_lane_time_count;
+  logic ctrl_lane_time_step;
   logic ctrl_lane_run;
   logic ctrl_lane_snapshot_enable;
   kgl_lane_cfg_t ctrl_lane_cfg;

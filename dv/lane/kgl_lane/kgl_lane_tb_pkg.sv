@@ -174,18 +174,24 @@ package kgl_lane_tb_pkg;
   localparam int TAIL_INSTANTS = 400;
   localparam int CATCH_UP_CYCLES = 4000;
   localparam int SETTLE_LIMIT_CYCLES = 40000;
-  localparam int TRACE_TOLERANCE = 16;
   localparam int TRACE_LISTING = 24;
   localparam int RESET_CYCLES = 7;
   localparam int WALK_READ_WAIT = 4;
   localparam int STALE_HIT_CYCLES = 512;
   localparam int MAX_REPORTS = 12;
   localparam longint MATCH_WINDOW = 64 * 16;
-  localparam int GLITCH_CYCLES = 2 * INSTANT_CYCLES;
   localparam int LOCK_GAP_CYCLES = 8 * INSTANT_CYCLES;
   localparam int COMMIT_ACK_LIMIT = 2 * HOLDOFF_MAX * INSTANT_CYCLES + 2000;
-  localparam int COMMIT_SINGLE_WAIT = 2 * INSTANT_CYCLES;
-  localparam int APPLY_TOLERANCE = INSTANT_CYCLES + 2;
+  localparam int COMMIT_SINGLE_WAIT = 4 * INSTANT_CYCLES;
+  localparam int COMMIT_SLOT_PHASE = 1;
+
+  // Delays of lane_ctrl_state from channel 0 of the first instant of a state, or
+  // from the sample or step that changes it, as the lane design gives them
+  localparam int SHOW_BUSY_CHANGE = 18;
+  localparam int SHOW_SETTLE_END = 20;
+  localparam int SHOW_DRAIN_SETTLE = 22;
+  localparam int SHOW_LOCK_LOSS = 19;
+  localparam int SHOW_TIME_DRAIN = 18;
 
   // Lane counters, in the order the event strobes add to them
   typedef enum int {
@@ -236,9 +242,12 @@ package kgl_lane_tb_pkg;
     int quiet_cycles;
   } tag_fault_t;
 
+  // A run of one state from its first cycle. For the model that is the cycle in
+  // which the lane must show it, and a run of a locked lane counts its instants.
   typedef struct {
     int state;
     int cycle;
+    int instants;
   } trace_entry_t;
 
   // Per-block register words as software writes them
@@ -426,13 +435,13 @@ package kgl_lane_tb_pkg;
     bit commit_pending;
     int commit_pulses;
     int commit_waited;
-    int commit_pulse_phase;
-    int commit_pulse_cycle;
+    int commit_write_cycle;
     int quiet_until;
     bit lock_gap;
     bit apply_delay;
     bit release_pending;
     int sync_countdown;
+    bit sync_sent;
     int phase;
     longint previous_count;
     int model_address[$];
@@ -458,15 +467,21 @@ package kgl_lane_tb_pkg;
     int model_hits_seen;
     int model_hits_total;
     int last_model_flags;
+    int flag_hits[3];
     int lane_count[COUNTERS];
     trace_entry_t lane_trace[$];
     trace_entry_t model_trace[$];
     int lane_applies[$];
     int model_applies[$];
     int previous_model_state;
+    bit model_enabled;
+    bit model_locked;
+    int model_expected_tag;
+    int model_post_previous;
+    int model_instant;
+    int model_open;
     string case_name;
     bit verbose;
-    int commit_phase;
     int case_errors;
     int case_hits;
     int hit_errors;
@@ -532,6 +547,7 @@ package kgl_lane_tb_pkg;
       case_errors = 0;
       case_hits = 0;
       model_hits_total = 0;
+      foreach (flag_hits[index]) flag_hits[index] = 0;
       cases_run++;
       skew  = 0;
       quiet = 1'b0;
@@ -585,6 +601,7 @@ package kgl_lane_tb_pkg;
         bus.lane_tag = 2'($urandom);
         bus.lane_sample = MAX_SAMPLE_WIDTH'($urandom);
         bus.ctrl_lane_time_count = '0;
+        bus.ctrl_lane_time_step = 1'b0;
         bus.ctrl_lane_run = 1'b0;
         bus.ctrl_lane_cfg = reset_cfg;
         bus.ctrl_lane_commit = 1'b0;
@@ -599,10 +616,11 @@ package kgl_lane_tb_pkg;
       commit_pending = 1'b0;
       commit_pulses = 0;
       commit_waited = 0;
-      commit_pulse_phase = 0;
+      commit_write_cycle = -1;
       quiet_until = 0;
       apply_delay = 1'b0;
       sync_countdown = 0;
+      sync_sent = 1'b0;
       phase = INSTANT_CYCLES - 1;
       previous_count = 0;
       model_address.delete();
@@ -618,6 +636,8 @@ package kgl_lane_tb_pkg;
       lane_applies.delete();
       model_applies.delete();
       previous_model_state = -1;
+      model_enabled = 1'b0;
+      model_locked = 1'b0;
       clear_instant = -1;
       cycle = 0;
       release_pending = 1'b1;
@@ -643,6 +663,7 @@ package kgl_lane_tb_pkg;
       int tag;
       int sample;
       int sync;
+      bit time_step;
       longint count;
 
       @(negedge bus.clk);
@@ -683,14 +704,16 @@ package kgl_lane_tb_pkg;
 
       // time base, which restarts its phase after a loaded sync
       count = kgl_dpi_count(model);
-      if (count != previous_count) phase = 0;
+      time_step = count != previous_count || sync_sent;
+      if (time_step) phase = 0;
       else phase = (phase + 1) % INSTANT_CYCLES;
       previous_count = count;
 
-      // Commit request held from its starting phase until the acknowledge
-      commit = commit_pending &&
-          (commit_pulses > 0 ||
-           (phase == commit_pulse_phase && cycle - commit_pulse_cycle > INSTANT_CYCLES));
+      // Like the controller, offer the commit from the first slot after the
+      // COMMIT write and hold it until the acknowledge. Every step is a slot,
+      // because this bench never sets a frame period.
+      commit = commit_pending && commit_write_cycle >= 0 &&
+          (commit_pulses > 0 || (phase == COMMIT_SLOT_PHASE && cycle - 1 > commit_write_cycle));
       if (commit) commit_pulses++;
       if (commit_pending) begin
         commit_waited++;
@@ -704,11 +727,13 @@ package kgl_lane_tb_pkg;
         sync_countdown--;
         sync = int'(sync_countdown == 0);
       end
+      sync_sent = sync != 0;
 
       bus.lane_valid = valid != 0;
       bus.lane_tag = 2'(tag);
       bus.lane_sample = MAX_SAMPLE_WIDTH'(sample);
       bus.ctrl_lane_time_count = kgl_count_t'(count);
+      bus.ctrl_lane_time_step = time_step;
       bus.ctrl_lane_run = run_lane;
       bus.ctrl_lane_snapshot_enable = 1'b0;
       bus.egress_lane_snap_pop = 1'b0;
@@ -723,6 +748,7 @@ package kgl_lane_tb_pkg;
 
       // writes that complete in this cycle take effect after it
       while (model_address.size() > 0) begin
+        if (model_address[0] == REG_COMMIT) commit_write_cycle = cycle;
         if (kgl_dpi_apb_write(
                 model, model_address.pop_front(), model_data.pop_front(), ALL_STROBES
             ) != 0) begin
@@ -769,8 +795,9 @@ package kgl_lane_tb_pkg;
         model_hits_seen++;
         model_hits_total++;
       end
+      follow_model_lock(state);
       if (state != previous_model_state) begin
-        model_trace.push_back('{state: state, cycle: cycle});
+        if (!model_locked) add_model_run(state, unlocked_show_cycle(state), 1'b0);
         if (previous_model_state == int'(BLOCK_DRAIN)) model_applies.push_back(cycle);
 
         // Valid is held low for a while after the model unlocks, so both sides lock
@@ -789,6 +816,82 @@ package kgl_lane_tb_pkg;
         end
       end
       previous_model_state = state;
+    endfunction
+
+    // The model's lane lock, followed from the stimulus by the rules of the lane
+    // input. Only the model's state after each cycle is visible, and that is
+    // the state of the next instant except where busy ends or a drain starts.
+    function void follow_model_lock(int state);
+      bit was_locked = model_locked;
+      if (model_locked) begin
+        if (stimulus_valid == 0 || stimulus_tag != model_expected_tag) begin
+          model_locked = 1'b0;
+        end else begin
+          model_expected_tag = (stimulus_tag + 1) % CHANNELS;
+          if (stimulus_tag == CHANNELS - 1) model_instant_state(state);
+        end
+      end else if (model_enabled && stimulus_valid != 0 && stimulus_tag == 0) begin
+        // A lock on the sample that met the apply leaves the lane never unlocked
+        if (model_trace.size() > 0 && model_trace[$].state == int'(BLOCK_UNLOCKED) &&
+            model_trace[$].cycle == cycle + SHOW_LOCK_LOSS) begin
+          void'(model_trace.pop_back());
+        end
+        model_locked = 1'b1;
+        model_expected_tag = 1;
+        model_post_previous = -1;
+        model_instant = 0;
+      end
+      if (was_locked && !model_locked) add_model_run(state, cycle + SHOW_LOCK_LOSS, 1'b0);
+      if (state == int'(BLOCK_DISABLED)) model_enabled = 1'b0;
+      else if (state != int'(BLOCK_DRAIN)) model_enabled = 1'b1;
+    endfunction
+
+    // State of one instant by the specification: busy from a + 1 to a + Heff - 1,
+    // and a drain from its first instant
+    function void model_instant_state(int post);
+      int shown;
+      int first_sample = cycle - (CHANNELS - 1);
+      bit ends = model_post_previous == int'(BLOCK_BUSY) &&
+          model_instant == model_open + kgl_dpi_heff(model, LANE);
+      if (model_post_previous < 0) shown = post;
+      else if (post == int'(BLOCK_DRAIN) && model_post_previous != int'(BLOCK_DRAIN)) begin
+        shown = post;
+      end else if (ends) shown = int'(BLOCK_IDLE);
+      else shown = model_post_previous;
+      if (post == int'(BLOCK_BUSY) && (model_post_previous != int'(BLOCK_BUSY) || ends)) begin
+        model_open = model_instant;
+      end
+      if (model_trace.size() > 0 && model_trace[$].state != shown) begin
+        add_model_run(shown, first_sample + show_delay(model_trace[$].state, shown), 1'b1);
+      end else begin
+        add_model_run(shown, 0, 1'b1);
+      end
+      model_post_previous = post;
+      model_instant++;
+    endfunction
+
+    function int show_delay(int from, int to);
+      if (to == int'(BLOCK_BUSY) || from == int'(BLOCK_BUSY)) return SHOW_BUSY_CHANGE;
+      if (from == int'(BLOCK_SETTLE) && to == int'(BLOCK_IDLE)) return SHOW_SETTLE_END;
+      if (to == int'(BLOCK_DRAIN) || to == int'(BLOCK_SETTLE)) return SHOW_DRAIN_SETTLE;
+      error($sformatf("no display delay for %s to %s", state_name(from), state_name(to)));
+      return 0;
+    endfunction
+
+    // A drain by the time base starts in the cycle its first count shows, and the
+    // apply at its end meets the sample of the next cycle
+    function int unlocked_show_cycle(int state);
+      if (state == int'(BLOCK_DRAIN)) return cycle + INSTANT_CYCLES + SHOW_TIME_DRAIN;
+      if (previous_model_state == int'(BLOCK_DRAIN)) return cycle + 1 + SHOW_LOCK_LOSS;
+      return cycle + SHOW_LOCK_LOSS;
+    endfunction
+
+    function void add_model_run(int state, int show, bit instant);
+      if (model_trace.size() > 0 && model_trace[$].state == state) begin
+        if (instant) model_trace[$].instants++;
+        return;
+      end
+      model_trace.push_back('{state: state, cycle: show, instants: instant ? 1 : 0});
     endfunction
 
     function void observe();
@@ -813,16 +916,11 @@ package kgl_lane_tb_pkg;
                  bus.lane_ctrl_commit_ack ? " commit ack" : "",
                  bus.lane_ctrl_apply ? " apply" : "", bus.lane_ctrl_state.name());
       end
-      // The model takes the commit as a write completing in the cycle of the
-      // acknowledge. Where a drain starts after the write is the controller's part,
-      // so from here on both sides must agree on the drain and the apply.
       if (bus.lane_ctrl_commit_ack) begin
         if (!commit_pending) begin
           error($sformatf("commit acknowledged in cycle %0d with none pending", cycle));
         end
         commit_pending = 1'b0;
-        model_address.push_back(REG_COMMIT);
-        model_data.push_back(1);
       end
       if (bus.lane_ctrl_apply) begin
         apply_delay = 1'b1;
@@ -831,7 +929,7 @@ package kgl_lane_tb_pkg;
 
       state = int'(bus.lane_ctrl_state);
       if (lane_trace.size() == 0 || lane_trace[$].state != state) begin
-        lane_trace.push_back('{state: state, cycle: cycle});
+        lane_trace.push_back('{state: state, cycle: cycle, instants: 0});
         if (verbose) $display("%s cycle %0d: lane state %s", case_name, cycle, state_name(state));
       end
       match_hits();
@@ -935,6 +1033,7 @@ package kgl_lane_tb_pkg;
       if (latency_low < 0 || latency < latency_low) latency_low = latency;
       if (latency > latency_high) latency_high = latency;
       last_model_flags = expected_flags;
+      foreach (flag_hits[index]) flag_hits[index] += (expected_flags >> index) & 1;
       case_hits++;
       total_hits++;
       drop_model_hit();
@@ -961,12 +1060,14 @@ package kgl_lane_tb_pkg;
       run_value   = value;
     endfunction
 
+    // The COMMIT write completes in the next cycle, on both sides
     function void request_commit();
       commit_pending = 1'b1;
       commit_pulses = 0;
       commit_waited = 0;
-      commit_pulse_phase = commit_phase;
-      commit_pulse_cycle = cycle - 2 * INSTANT_CYCLES;
+      commit_write_cycle = -1;
+      model_address.push_back(REG_COMMIT);
+      model_data.push_back(1);
     endfunction
 
     function bit tag_fault_at(int at);
@@ -998,14 +1099,15 @@ package kgl_lane_tb_pkg;
       step();
     endtask
 
-    // Idle must hold for two cycles in a row, because the model takes a commit
-    // in the cycle after the lane acknowledges it
+    // The lane acknowledges a commit some instants before the model decides it,
+    // so the model's pending bit must be clear as well
     task automatic wait_idle();
       int idle_cycles = 0;
+      int pending;
       for (int waited = 0; waited < SETTLE_LIMIT_CYCLES; waited++) begin
-        if (kgl_dpi_state(
-                model, LANE
-            ) == int'(BLOCK_IDLE) && !commit_pending && bus.lane_ctrl_state == BLOCK_IDLE) begin
+        void'(kgl_dpi_apb_read(model, REG_COMMIT, pending));
+        if (kgl_dpi_state(model, LANE) == int'(BLOCK_IDLE) && !commit_pending && pending == 0 &&
+            bus.lane_ctrl_state == BLOCK_IDLE) begin
           idle_cycles++;
           if (idle_cycles == 2) return;
         end else begin
@@ -1154,7 +1256,8 @@ package kgl_lane_tb_pkg;
       compare_applies();
     endfunction
 
-    // The drain ends at the same instant on both sides
+    // The cycle of the apply pulse is the lane's own timing, and its instant is
+    // checked by the state trace
     function void compare_applies();
       if (lane_applies.size() != model_applies.size()) begin
         final_error(
@@ -1162,59 +1265,21 @@ package kgl_lane_tb_pkg;
             "%0d applies on the lane, %0d in the model", lane_applies.size(), model_applies.size()
             ));
       end
-      foreach (lane_applies[index]) begin
-        if (index < model_applies.size() &&
-            (lane_applies[index] - model_applies[index] > APPLY_TOLERANCE ||
-             model_applies[index] - lane_applies[index] > APPLY_TOLERANCE)) begin
-          final_error($sformatf(
-                      "apply %0d in cycle %0d, the model's drain ends in cycle %0d",
-                      index,
-                      lane_applies[index],
-                      model_applies[index]
-                      ));
-        end
-      end
     endfunction
 
-    // Where a state change shows within its instant differs between the two sides,
-    // and the lane shows busy from the instant after the arrival, so short states
-    // are merged into their neighbours first, one instant more of them on the lane.
-    function void steady_trace(trace_entry_t trace[$], int glitch, output trace_entry_t steady[$]);
-      steady.delete();
-      foreach (trace[index]) begin
-        bit last = index + 1 == trace.size();
-        if (index > 0 && !last && trace[index+1].cycle - trace[index].cycle <= glitch) continue;
-        if (steady.size() == 0 || steady[$].state != trace[index].state) begin
-          steady.push_back(trace[index]);
-        end
-      end
-    endfunction
-
-    // The steady state sequence must match, and so must every state's length within
-    // the difference in pipeline depth between kinds of transition
+    // The states must come in the same order, and each one must show in the cycle
+    // the model gives for it. The first entry is the state out of reset.
     function void compare_traces();
-      trace_entry_t lane_steady[$];
-      trace_entry_t model_steady[$];
-      int length;
       int first_difference = -1;
-      int lane_duration;
-      int model_duration;
-      steady_trace(lane_trace, GLITCH_CYCLES + INSTANT_CYCLES, lane_steady);
-      steady_trace(model_trace, GLITCH_CYCLES, model_steady);
-      length = lane_steady.size();
-      if (model_steady.size() < length) length = model_steady.size();
+      int length = lane_trace.size();
+      if (model_trace.size() < length) length = model_trace.size();
       for (int index = 0; index < length && first_difference < 0; index++) begin
-        if (lane_steady[index].state != model_steady[index].state) first_difference = index;
-        if (index >= 2) begin
-          lane_duration  = lane_steady[index].cycle - lane_steady[index-1].cycle;
-          model_duration = model_steady[index].cycle - model_steady[index-1].cycle;
-          if (lane_duration - model_duration > TRACE_TOLERANCE ||
-              model_duration - lane_duration > TRACE_TOLERANCE) begin
-            first_difference = index;
-          end
+        if (lane_trace[index].state != model_trace[index].state ||
+            (index > 0 && lane_trace[index].cycle != model_trace[index].cycle)) begin
+          first_difference = index;
         end
       end
-      if (first_difference < 0 && lane_steady.size() != model_steady.size()) begin
+      if (first_difference < 0 && lane_trace.size() != model_trace.size()) begin
         first_difference = length;
       end
       if (first_difference >= 0) begin
@@ -1222,22 +1287,25 @@ package kgl_lane_tb_pkg;
                     "state trace differs from entry %0d:\n  lane  %s\n  model %s",
                     first_difference,
                     trace_text(
-                        lane_steady, first_difference
+                        lane_trace, first_difference, 1'b0
                     ),
                     trace_text(
-                        model_steady, first_difference
+                        model_trace, first_difference, 1'b1
                     )
                     ));
       end
     endfunction
 
-    function string trace_text(trace_entry_t trace[$], int around);
+    function string trace_text(trace_entry_t trace[$], int around, bit counted);
       string text = "";
       int first = (around > 4) ? around - 4 : 0;
       for (
           int index = first; index < trace.size() && index < first + TRACE_LISTING / 2; index++
       ) begin
         text = {text, $sformatf(" %s@%0d", state_name(trace[index].state), trace[index].cycle)};
+        if (counted && trace[index].instants > 0) begin
+          text = {text, $sformatf("x%0d", trace[index].instants)};
+        end
       end
       return text;
     endfunction

@@ -21,6 +21,7 @@ module tb_kgl_lane #(
   localparam int SEED_CHANGE = 71;
   localparam int SEED_RESET = 81;
   localparam int SEED_WRAP = 91;
+  localparam int SEED_FLAGS = 101;
 
   // Run lengths in instants
   localparam int SWEEP_PULSES = 19;
@@ -40,6 +41,19 @@ module tb_kgl_lane #(
   localparam longint WRAP_MARGIN = 2500;
   localparam int STUCK_LIMIT = 12;
   localparam int RUN_EDGE_INSTANTS = 3;
+  localparam int RATIOS = 3;
+  localparam int CLOSEST_PAIR = 4;
+  localparam int PAIR_PHASES = 4;
+  localparam int STUCK_RUNS = 5;
+  localparam int OVERRANGE_RUNS = 5;
+  localparam int RESET_ROUNDS = 3;
+  localparam real OVERRANGE_DIP = -0.5;
+  localparam real SATURATING = 1.5;
+
+  // Pulse pair sizes, first and second: 1:1, 4:1 and 1:4
+  localparam real PAIR_FIRST[RATIOS] = '{SMALL, 0.4, 0.1};
+  localparam real PAIR_SECOND[RATIOS] = '{SMALL, 0.1, 0.4};
+  localparam string PAIR_RATIO[RATIOS] = '{"1:1", "4:1", "1:4"};
 
   logic clk = 1'b0;
   longint cycles = 0;
@@ -58,6 +72,7 @@ module tb_kgl_lane #(
       .lane_tag                 (bus.lane_tag),
       .lane_valid               (bus.lane_valid),
       .ctrl_lane_time_count     (bus.ctrl_lane_time_count),
+      .ctrl_lane_time_step      (bus.ctrl_lane_time_step),
       .ctrl_lane_run            (bus.ctrl_lane_run),
       .ctrl_lane_snapshot_enable(bus.ctrl_lane_snapshot_enable),
       .ctrl_lane_cfg            (bus.ctrl_lane_cfg),
@@ -264,9 +279,7 @@ module tb_kgl_lane #(
     env.finish_case();
     env.expect_model("effective hold-off", kgl_dpi_heff(env.model, LANE), heff);
     env.expect_model("hits", env.model_hits_total, 3);
-
-    // the end of the bipolar double-MWD response is an arrival of its own
-    if (!double_mwd) env.expect_model("pile-up count", env.model_count(COUNT_PILEUP), 1);
+    env.expect_model("pile-up count", env.model_count(COUNT_PILEUP), 1);
   endtask
 
   // Single MWD, m1 = 32, d = 4, G = 4, L = 16, H = 40, pulses at 0, 38 and 44
@@ -518,37 +531,34 @@ module tb_kgl_lane #(
     env.expect_model("hits", env.model_hits_total, 3);
   endtask
 
-  // A commit request starting in each of the four cycles of an instant, idle and busy
+  // Commits to an idle and a busy block with the lane skewed by 0 to 3 cycles, so
+  // the deciding channel-3 sample falls in each of the cycles S + 3 to S + 6
 
-  task automatic case_commit_phases();
-    string options[$] = '{"rate=0"};
+  task automatic case_commit_skew(int skew);
+    string options[$];
     lane_settings settings;
     lane_settings change;
-    env.begin_case("commit_pulse_phases", SEED_PAIRS, "iso_sweep", options);
+    options = '{"rate=0", $sformatf("skew.0=%0d", skew)};
+    env.begin_case($sformatf("commit_skew_%0d", skew), SEED_PAIRS, "iso_sweep", options);
     settings = env.base_settings();
     change   = env.base_settings();
     change.windows(24, 8, 8, 2);
     env.load_walk(1'b1);
     env.enable(settings);
     for (int busy = 0; busy < 2; busy++) begin
-      for (int pulse_phase = 0; pulse_phase < INSTANT_CYCLES; pulse_phase++) begin
+      for (int round = 0; round < 2; round++) begin
         env.set_origin();
         if (busy != 0) env.pulse(0, SMALL, 0.5, 0.5);
-        env.run_until(int'(env.origin) + 2 * PAIR_RESOLUTION);
-        env.commit_phase  = pulse_phase;
-        env.commit(pulse_phase % 2 == 0 ? change : settings);
+        env.run_until(int'(env.origin) + 2 * PAIR_RESOLUTION + round);
+        env.commit(round == 0 ? change : settings);
         env.run_cycles(COMMIT_SINGLE_WAIT);
         if (env.commit_pending) begin
-          env.error($sformatf(
-                    "a commit request from phase %0d of the time base is not taken while %s",
-                    pulse_phase,
-                    (busy != 0) ? "busy" : "idle"
-                    ));
+          env.error($sformatf("a commit offered from its slot is not taken while %s",
+                              (busy != 0) ? "busy" : "idle"));
         end
         env.wait_idle();
       end
     end
-    env.commit_phase = 0;
     env.finish_case();
   endtask
 
@@ -563,6 +573,269 @@ module tb_kgl_lane #(
     env.run_instants(POISSON_INSTANTS);
     env.finish_case();
     env.expect_model("count wrapped", int'(kgl_dpi_count(env.model) < 4 * WRAP_MARGIN), 1);
+  endtask
+
+  // A tag error after a commit is taken: while the block still finishes its hit,
+  // and in the cycles between the acknowledge and the deciding instant
+
+  task automatic case_commit_tag_error();
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    lane_settings change;
+    env.begin_case("commit_tag_error", SEED_FAULTS, "iso_sweep", options);
+    settings = env.base_settings();
+    change   = env.base_settings();
+    change.windows(24, 8, 8, 2);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    env.pulse(0, SMALL, 0.5, 0.5);
+    env.tag_fault(16, 1, 1'b1, LOCK_GAP_CYCLES);
+    env.run_until(int'(env.origin) + 6);
+    env.commit(change);
+    env.wait_idle();
+    for (int delay = 0; delay < INSTANT_CYCLES; delay++) begin
+      env.run_instants(PAIR_RESOLUTION);
+      env.commit(delay % 2 == 0 ? settings : change);
+      while (env.commit_pending) env.step();
+      env.tag_faults.push_back('{cycle: env.stimulus_cycle + delay, wrong_tag: 1'b0,
+                                 quiet_cycles: LOCK_GAP_CYCLES});
+      env.wait_idle();
+    end
+    env.set_origin();
+    env.pulse(0, SMALL, 0.5, 0.5);
+    env.run_until(int'(env.origin) + PAIR_SPACING);
+    env.finish_case();
+    env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS), 1 + INSTANT_CYCLES);
+    env.expect_model("hits", env.model_hits_total, 1);
+  endtask
+
+  // Every arrival has one outcome, so without rejection this sum counts arrivals
+  function automatic int model_outcomes();
+    return env.model_hits_total + env.model_count(COUNT_PILEUP) +
+        env.model_count(COUNT_DRAIN_LOSS) + env.model_count(COUNT_NO_TIME);
+  endfunction
+
+  // Pairs whose second pulse starts m - 4 to m + 4 instants after the first, where
+  // the end of the first response's MWD window used to hide the second edge
+
+  task automatic case_pairs_m(bit double_mwd);
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    int span;
+    int pairs = 0;
+    int outcomes = 0;
+    env.begin_case(double_mwd ? "pairs_m_double" : "pairs_m_single", SEED_PAIRS, "iso_sweep",
+                   options);
+    settings = env.base_settings();
+    settings.control(1'b1, double_mwd, 1'b0, 1'b0);
+    if (double_mwd) settings.windows(16, 8, 16, 4);
+    span = settings.span();
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    for (int ratio = 0; ratio < RATIOS; ratio++) begin
+      for (int offset = span - 4; offset <= span + 4; offset++) begin
+        env.pulse(pairs * PAIR_SPACING, PAIR_FIRST[ratio], 0.3, 0.6);
+        env.pulse(pairs * PAIR_SPACING + offset, PAIR_SECOND[ratio], 0.7, 0.4);
+        pairs++;
+      end
+    end
+    for (int pair = 0; pair < pairs; pair++) begin
+      env.run_until(int'(env.origin) + (pair + 1) * PAIR_SPACING);
+      env.expect_model($sformatf("outcome count of pair %0d", pair), model_outcomes() - outcomes,
+                       2);
+      outcomes = model_outcomes();
+    end
+    env.finish_case();
+    env.expect_model("outcome count", model_outcomes(), 2 * pairs);
+  endtask
+
+  // Pairs closer than R at four phases of the sample clock. The smallest spacing
+  // from which every pair gives two arrivals is printed, not checked.
+
+  task automatic case_pair_spacing();
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    int pairs = 0;
+    int outcomes = 0;
+    int two[RATIOS][PAIR_RESOLUTION+1];
+    int smallest;
+    foreach (two[ratio, spacing]) two[ratio][spacing] = 0;
+    env.begin_case("pair_spacing", SEED_PAIRS, "iso_sweep", options);
+    settings = env.base_settings();
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    for (int ratio = 0; ratio < RATIOS; ratio++) begin
+      for (int spacing = CLOSEST_PAIR; spacing <= PAIR_RESOLUTION; spacing++) begin
+        for (int slot = 0; slot < PAIR_PHASES; slot++) begin
+          env.pulse(pairs * PAIR_SPACING + real'(slot) / PAIR_PHASES, PAIR_FIRST[ratio], 0.3, 0.6);
+          env.pulse(pairs * PAIR_SPACING + real'(slot) / PAIR_PHASES + spacing, PAIR_SECOND[ratio],
+                    0.7, 0.4);
+          pairs++;
+        end
+      end
+    end
+    pairs = 0;
+    for (int ratio = 0; ratio < RATIOS; ratio++) begin
+      for (int spacing = CLOSEST_PAIR; spacing <= PAIR_RESOLUTION; spacing++) begin
+        for (int slot = 0; slot < PAIR_PHASES; slot++) begin
+          pairs++;
+          env.run_until(int'(env.origin) + pairs * PAIR_SPACING);
+          if (model_outcomes() - outcomes == 2) two[ratio][spacing]++;
+          outcomes = model_outcomes();
+        end
+      end
+    end
+    env.finish_case();
+
+    for (int ratio = 0; ratio < RATIOS; ratio++) begin
+      smallest = PAIR_RESOLUTION + 1;
+      for (int spacing = PAIR_RESOLUTION; spacing >= CLOSEST_PAIR; spacing--) begin
+        if (two[ratio][spacing] != PAIR_PHASES) break;
+        smallest = spacing;
+      end
+      $display("%-36s %14s %14s  figure", $sformatf("pairs resolved from, %s (instants)",
+                                                     PAIR_RATIO[ratio]),
+               (smallest > PAIR_RESOLUTION) ? "none" : $sformatf("%0d", smallest), "-");
+    end
+  endtask
+
+  // The negative lobe of isolated double-MWD responses gives no second arrival
+
+  task automatic case_double_lobe(int m1, int m2);
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    int pulses = 9;
+    env.begin_case($sformatf("double_lobe_%0d_%0d", m1, m2), SEED_PAIRS, "iso_sweep", options);
+    settings = env.base_settings();
+    settings.control(1'b1, 1'b1, 1'b0, 1'b0);
+    settings.windows(m1, m2, 16, 4);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    for (int index = 0; index < pulses; index++) begin
+      env.pulse(index * PAIR_SPACING, 0.1 * (index + 1), 0.2 + 0.07 * index, 0.7 - 0.05 * index);
+    end
+    env.run_until(int'(env.origin) + pulses * PAIR_SPACING);
+    env.finish_case();
+    env.expect_model("hits", env.model_hits_total, pulses);
+    env.expect_model("pile-up count", env.model_count(COUNT_PILEUP), 0);
+  endtask
+
+  // A second edge inside the first hit's CFT delay, 2 instants after it up to d - 1
+
+  task automatic case_pileup_delay(int delay);
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    int pairs = 0;
+    env.begin_case($sformatf("pileup_cft_delay_%0d", delay), SEED_PILEUP, "iso_sweep", options);
+    settings = env.base_settings();
+    settings.cft(delay, DEFAULT_FRACTION, SAMPLE_WIDTH);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    for (int ratio = 0; ratio < RATIOS; ratio++) begin
+      for (int spacing = 2; spacing < delay; spacing++) begin
+        env.pulse(pairs * PAIR_SPACING, PAIR_FIRST[ratio], 0.4, 0.4);
+        env.pulse(pairs * PAIR_SPACING + spacing, PAIR_SECOND[ratio], 0.6, 0.7);
+        pairs++;
+      end
+    end
+    env.run_until(int'(env.origin) + pairs * PAIR_SPACING);
+    env.finish_case();
+    env.expect_model("hits plus no-time drops", env.model_hits_total + env.model_count(
+                     COUNT_NO_TIME), pairs);
+    if (delay == PAIR_RESOLUTION) begin
+      env.expect_model("second edge seen", int'(env.model_count(COUNT_PILEUP) > 0), 1);
+    end
+  endtask
+
+  // Stuck flags: channel 1 enters the stuck state 2 instants before to 2 after
+  // the arrival, then channel 3 is stuck with the largest energy of its hits
+
+  task automatic case_flags_stuck();
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    int base;
+    env.begin_case("flags_stuck", SEED_FLAGS, "iso_sweep", options);
+    settings = env.base_settings();
+    settings.stuck_limit(STUCK_LIMIT);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    for (int index = 0; index < STUCK_RUNS; index++) begin
+      base = index * PAIR_SPACING;
+      env.stuck(1, base + index - 1 - STUCK_LIMIT, base + 30, env.pedestal[1]);
+      env.pulse(base, SMALL, 0.2, 0.8);
+    end
+    for (int index = STUCK_RUNS; index < STUCK_RUNS + 2; index++) begin
+      base = index * PAIR_SPACING;
+      env.stuck(3, base - 40, base + 20, env.pedestal[3] + 300);
+      env.pulse(base, SMALL, 0.8, 0.8);
+    end
+    env.run_until(int'(env.origin) + (STUCK_RUNS + 2) * PAIR_SPACING);
+    env.finish_case();
+    env.expect_model("hits with the stuck flag present", int'(env.flag_hits[2] > 0), 1);
+    env.expect_model("hits without it present", int'(env.model_hits_total > env.flag_hits[2]), 1);
+  endtask
+
+  // Overrange flags: a dip to code 0 on channel 0 ends around the arrival, or
+  // starts around the energy pick p = a + G + L
+
+  task automatic case_flags_overrange();
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    int pick;
+    int base;
+    env.begin_case("flags_overrange", SEED_FLAGS, "iso_sweep", options);
+    settings = env.base_settings();
+    pick = settings.field(BLK_WINDOWS, 24, 6) + settings.field(BLK_WINDOWS, 16, 6);
+    env.load_walk(1'b1);
+    env.enable(settings);
+    env.set_origin();
+    for (int index = 0; index < OVERRANGE_RUNS; index++) begin
+      base = index * PAIR_SPACING;
+      env.pulse(base - 16 + index, OVERRANGE_DIP, 0.0, 0.0);
+      env.pulse(base, SMALL, 0.8, 0.6);
+    end
+    for (int index = 0; index < OVERRANGE_RUNS; index++) begin
+      base = (OVERRANGE_RUNS + index) * PAIR_SPACING;
+      env.pulse(base, SMALL, 0.8, 0.6);
+      env.pulse(base + pick - 2 + index, OVERRANGE_DIP, 0.0, 0.0);
+    end
+    env.run_until(int'(env.origin) + 2 * OVERRANGE_RUNS * PAIR_SPACING);
+    env.finish_case();
+    env.expect_model("hits with the overrange flag present", int'(env.flag_hits[1] > 0), 1);
+    env.expect_model("hits without it present", int'(env.model_hits_total > env.flag_hits[1]), 1);
+  endtask
+
+  // The first hits after each of three resets, with a channel held at its
+  // pedestal from the lock, so it is stuck when settle ends, and a saturating pulse
+
+  task automatic case_flags_after_reset();
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    int first;
+    env.begin_case("flags_after_reset", SEED_FLAGS, "iso_sweep", options);
+    settings = env.base_settings();
+    settings.stuck_limit(STUCK_LIMIT);
+    env.load_walk(1'b1);
+    for (int round = 0; round < RESET_ROUNDS; round++) begin
+      if (round > 0) env.reset(1'b1);
+      env.set_origin();
+      env.stuck(round + 1, -ORIGIN_MARGIN, 900, env.pedestal[round+1]);
+      env.enable(settings);
+      first = env.instant_now() + 1 - int'(env.origin);
+      env.pulse(first, SATURATING, 0.0, 0.0);
+      env.pulse(first + PAIR_SPACING, SMALL, 0.5, 0.5);
+      env.run_until(int'(env.origin) + first + 2 * PAIR_SPACING);
+    end
+    env.finish_case();
+    env.expect_model("hits", env.model_hits_total, 2 * RESET_ROUNDS);
+    env.expect_model("hits with the stuck flag", env.flag_hits[2], 2 * RESET_ROUNDS);
+    env.expect_model("hits with the overrange flag", env.flag_hits[1], RESET_ROUNDS);
   endtask
 
   // Random settings and Poisson pulses on one seed
@@ -656,7 +929,17 @@ module tb_kgl_lane #(
     case_run_toggle();
     case_lock_immediate();
     case_commit_idle();
-    case_commit_phases();
+    for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_commit_skew(skew);
+    case_pairs_m(1'b0);
+    case_pairs_m(1'b1);
+    case_pair_spacing();
+    case_double_lobe(16, 16);
+    case_double_lobe(8, 24);
+    case_pileup_delay(4);
+    case_pileup_delay(8);
+    case_flags_stuck();
+    case_flags_overrange();
+    case_flags_after_reset();
   endtask
 
   initial begin
@@ -681,6 +964,7 @@ module tb_kgl_lane #(
       "directed": run_directed();
       "random": case_random(seed);
       "sweep": case_iso_sweep(rounds, record_prefix);
+      "commit_error": case_commit_tag_error();
       default: begin
         $display("FAIL %s: unknown suite %s", TOP_NAME, suite);
         $fatal(1);
