@@ -198,9 +198,10 @@ $(BUILD)/sim/%/simv: $$(wildcard $$(TEST_DIR_$$*)/*.sv) $$(SRCS_$$*) $(SOURCES)
 # One run; it passes on exit code 0 with the PASS line and no error
 $(BUILD)/sim/%.pass: $$(@D)/simv FORCE
 	@rm -f $@ $(BUILD)/sim/$*.log
-	@cd $(@D) && timeout $(TEST_TIMEOUT) ./simv $(SIM_RUN_FLAGS) \
+	@cd $(@D) && { timeout $(TEST_TIMEOUT) ./simv $(SIM_RUN_FLAGS) \
 	  +verilator+seed+$(patsubst seed%,%,$(*F)) +seed=$(patsubst seed%,%,$(*F)) \
-	  $(PLUSARGS_$(*D)) > $(*F).log 2>&1
+	  $(PLUSARGS_$(*D)) > $(*F).log 2>&1 || { status=$$?; \
+	  [ $$status -ne 124 ] || echo "TIMEOUT after $(TEST_TIMEOUT) s" >> $(*F).log; exit $$status; }; }
 	@grep -q '^PASS $(call test_top,$(*D))$$' $(BUILD)/sim/$*.log
 	@! grep -qE '^FAIL|%Error|%Fatal' $(BUILD)/sim/$*.log
 	@touch $@

@@ -358,6 +358,8 @@ void kgl_back_single(struct kgl_model *model, const struct kgl_model_single *sin
     int pool;
     int admit = 1;
 
+    if (model->keep_hits)
+        *(struct kgl_model_single *)kgl_fifo_push(&block->built) = *single;
     if (block->has_single && kgl_time_difference(single->time, block->last_single_time) <= 0)
         model->warning[KGL_WARN_ORDER]++;
     block->has_single = 1;
@@ -596,6 +598,7 @@ struct kgl_model *kgl_model_new(int num_blocks, int sample_width, int merge_dept
 
         kgl_fifo_init(&block->buffer, sizeof(struct kgl_model_single));
         kgl_fifo_init(&block->hits, sizeof(struct kgl_model_hit));
+        kgl_fifo_init(&block->built, sizeof(struct kgl_model_single));
         kgl_fifo_init(&block->singles_list, sizeof(struct kgl_model_single));
         kgl_fifo_init(&block->snapshots, sizeof(struct kgl_model_packet));
     }
@@ -613,6 +616,7 @@ void kgl_model_free(struct kgl_model *model)
     for (b = 0; b < KGL_MODEL_MAX_BLOCKS; b++) {
         kgl_fifo_free(&model->block[b].buffer);
         kgl_fifo_free(&model->block[b].hits);
+        kgl_fifo_free(&model->block[b].built);
         kgl_fifo_free(&model->block[b].singles_list);
         kgl_fifo_free(&model->block[b].snapshots);
     }
@@ -652,6 +656,7 @@ void kgl_model_reset(struct kgl_model *model)
         block->has_single = 0;
         kgl_fifo_clear(&block->buffer);
         kgl_fifo_clear(&block->hits);
+        kgl_fifo_clear(&block->built);
         kgl_fifo_clear(&block->singles_list);
         kgl_fifo_clear(&block->snapshots);
         kgl_lane_apply(model, b);
@@ -950,4 +955,24 @@ void kgl_model_hit_pop(struct kgl_model *model, int block)
 {
     if (block >= 0 && block < model->num_blocks)
         kgl_fifo_pop(&model->block[block].hits);
+}
+
+size_t kgl_model_built_count(const struct kgl_model *model, int block)
+{
+    if (block < 0 || block >= model->num_blocks)
+        return 0;
+    return model->block[block].built.count;
+}
+
+const struct kgl_model_single *kgl_model_built_peek(const struct kgl_model *model, int block)
+{
+    if (block < 0 || block >= model->num_blocks)
+        return NULL;
+    return kgl_fifo_at(&model->block[block].built, 0);
+}
+
+void kgl_model_built_pop(struct kgl_model *model, int block)
+{
+    if (block >= 0 && block < model->num_blocks)
+        kgl_fifo_pop(&model->block[block].built);
 }

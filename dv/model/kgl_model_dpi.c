@@ -24,6 +24,7 @@ struct handle {
 };
 
 static struct handle handles[MAX_HANDLES];
+static int current_id = -1;
 
 static struct handle *handle_of(int id)
 {
@@ -411,6 +412,7 @@ int kgl_dpi_new(int num_blocks, int sample_width, int merge_depth)
             if (handles[id].model == NULL)
                 return -1;
             kgl_dpi_reset(id);
+            current_id = id;
             return id;
         }
     }
@@ -805,6 +807,67 @@ void kgl_dpi_hit_pop(int id, int block)
 
     if (model != NULL)
         kgl_model_hit_pop(model, block);
+}
+
+/* The model a bound checker compares with: the one created last */
+int kgl_dpi_current(void)
+{
+    return handle_of(current_id) == NULL ? -1 : current_id;
+}
+
+/* Singles as they leave the block builder */
+
+int kgl_dpi_built_count(int id, int block)
+{
+    struct kgl_model *model = model_of(id);
+
+    return model == NULL ? 0 : (int)kgl_model_built_count(model, block);
+}
+
+long long kgl_dpi_built_time(int id, int block)
+{
+    struct kgl_model *model = model_of(id);
+    const struct kgl_model_single *single = model == NULL ? NULL : kgl_model_built_peek(model, block);
+
+    return single == NULL ? -1 : (long long)single->time;
+}
+
+/* Fields 0 crystal, 1 energy, 2 X, 3 Y, 4 flags */
+int kgl_dpi_built_field(int id, int block, int field)
+{
+    struct kgl_model *model = model_of(id);
+    const struct kgl_model_single *single = model == NULL ? NULL : kgl_model_built_peek(model, block);
+
+    if (single == NULL)
+        return -1;
+    switch (field) {
+    case 0:
+        return single->crystal;
+    case 1:
+        return (int)single->energy;
+    case 2:
+        return single->x;
+    case 3:
+        return single->y;
+    default:
+        return (int)single->flags;
+    }
+}
+
+void kgl_dpi_built_pop(int id, int block)
+{
+    struct kgl_model *model = model_of(id);
+
+    if (model != NULL)
+        kgl_model_built_pop(model, block);
+}
+
+void kgl_dpi_check_note(int id, const char *text)
+{
+    struct kgl_model *model = model_of(id);
+
+    if (model != NULL && text != NULL)
+        kgl_model_check_note(model, text);
 }
 
 /* Expected packets */

@@ -379,6 +379,26 @@ static int64_t packet_order(const struct kgl_model_packet *a, const struct kgl_m
     return trigger_difference(a->beat[0], b->beat[0]);
 }
 
+/* Records leave in the order of the later single's time, which is the time of
+ * A plus the positive part of the difference (plus the delay, for every
+ * delayed record alike). A packet that fails to decode sorts as equal. */
+static int64_t coinc_order(const struct kgl_model_packet *a, const struct kgl_model_packet *b)
+{
+    struct kgl_model_coinc first;
+    struct kgl_model_coinc second;
+
+    if (kgl_model_decode_coinc(a, &first) != 0 || kgl_model_decode_coinc(b, &second) != 0)
+        return 0;
+    return kgl_time_difference(
+        (first.a.time + (uint64_t)(first.time_difference > 0 ? first.time_difference : 0)) &
+            KGL_MODEL_TIME_MASK,
+        (second.a.time + (uint64_t)(second.time_difference > 0 ? second.time_difference : 0)) &
+            KGL_MODEL_TIME_MASK);
+}
+
+/* Coincidences are exact: a record the chip left out or added is reported on
+ * its own, so one difference does not shift the rest of the stream. Records
+ * with the same header (blocks and time difference) are counterparts. */
 static void match_exact(struct kgl_model *model, struct kgl_checker *checker, int class_id)
 {
     struct kgl_fifo *observed = &checker->observed[class_id][0];
@@ -386,11 +406,25 @@ static void match_exact(struct kgl_model *model, struct kgl_checker *checker, in
 
     while (observed->count > 0 && kgl_model_expect_peek(model, class_id, 0, &expected)) {
         const struct kgl_model_packet *packet = kgl_fifo_at(observed, 0);
+        int64_t order = packet->beat[0] == expected.beat[0] ? 0 : coinc_order(packet, &expected);
 
-        if (same_packet(packet, &expected))
+        if (same_packet(packet, &expected)) {
             checker->matched[class_id][0]++;
-        else
+        } else if (order > 0) {
+            report(checker, "%s: expected record missing, header 0x%016llx, time of A 0x%014llx",
+                   class_name(class_id), (unsigned long long)expected.beat[0],
+                   (unsigned long long)expected.beat[1]);
+            kgl_model_expect_pop(model, class_id, 0);
+            continue;
+        } else if (order < 0) {
+            report(checker, "%s: unexpected record, header 0x%016llx, time of A 0x%014llx",
+                   class_name(class_id), (unsigned long long)packet->beat[0],
+                   (unsigned long long)packet->beat[1]);
+            kgl_fifo_pop(observed);
+            continue;
+        } else {
             report_mismatch(checker, class_id, 0, packet, &expected);
+        }
         kgl_fifo_pop(observed);
         kgl_model_expect_pop(model, class_id, 0);
     }
@@ -410,6 +444,7 @@ static void match_with_drops(struct kgl_model *model, struct kgl_checker *checke
         struct kgl_model_packet expected;
         int found = 0;
         int passed = 0;
+        size_t counterpart = SIZE_MAX;
 
         available = kgl_model_expect_count(model, class_id, block);
         for (index = 0; index < available; index++) {
@@ -418,6 +453,8 @@ static void match_with_drops(struct kgl_model *model, struct kgl_checker *checke
                 found = 1;
                 break;
             }
+            if (counterpart == SIZE_MAX && packet_order(&expected, packet, class_id) == 0)
+                counterpart = index;
             if (packet_order(&expected, packet, class_id) > 0) {
                 passed = 1;
                 break;
@@ -429,6 +466,14 @@ static void match_with_drops(struct kgl_model *model, struct kgl_checker *checke
                 kgl_model_expect_pop(model, class_id, block);
             kgl_model_expect_pop(model, class_id, block);
             checker->matched[class_id][block]++;
+        } else if ((passed || final) && counterpart != SIZE_MAX) {
+            /* An entry with the same time is taken as this packet's counterpart
+             * and consumed, so one wrong field gives one report. */
+            encode_at(model, class_id, block, counterpart, &expected);
+            report_mismatch(checker, class_id, block, packet, &expected);
+            checker->skipped[class_id][block] += (uint32_t)counterpart;
+            for (index = 0; index <= counterpart; index++)
+                kgl_model_expect_pop(model, class_id, block);
         } else if (passed || final) {
             if (available > 0) {
                 encode_at(model, class_id, block, 0, &expected);
@@ -556,6 +601,12 @@ int kgl_model_check_errors(const struct kgl_model *model)
 const char *kgl_model_check_message(const struct kgl_model *model)
 {
     return model->checker == NULL ? "" : model->checker->message;
+}
+
+/* A mismatch found by a bound checker inside the chip joins the stream report */
+void kgl_model_check_note(struct kgl_model *model, const char *text)
+{
+    report(checker_of(model), "%s", text);
 }
 
 /* At the end of a test: leftover coincidences are errors, leftover singles-list

@@ -132,7 +132,7 @@ module kgl_top_bench
   bit              sync_request = 1'b0;
   bit              apb_in_reset = 1'b0;
   bit              check_status_reads = 1'b1;
-  bit              trace_hits = 1'b0;
+  int              snapshot_skip_base                          [  NUM_BLOCKS];
 
   // APB driver state
   apb_request_t    apb_queue                                   [           $];
@@ -142,6 +142,7 @@ module kgl_top_bench
   int              apb_completed = 0;
   int              apb_access_cycles = 0;
   bit              apb_spanned_reset = 1'b0;
+  int              first_cycle_accesses = 0;
   int              result_rtl_error                            [RESULT_SLOTS];
   int              result_rtl_data                             [RESULT_SLOTS];
   int              result_model_error                          [RESULT_SLOTS];
@@ -217,6 +218,7 @@ module kgl_top_bench
     end else begin
       stream_error("stream differs from the model");
     end
+    model_errors_seen = kgl_dpi_check_errors(model);
   endfunction
 
   // Stream parser, run on every accepted beat
@@ -289,21 +291,6 @@ module kgl_top_bench
     model_new_errors = kgl_dpi_observe(model, data, int'(last));
     if (model_new_errors != 0) begin
       model_mismatch();
-    end
-  endfunction
-
-  // Hits of the model as they leave the lanes, for debugging a mismatch
-  function automatic void print_model_hits();
-    for (int b = 0; b < NUM_BLOCKS; b++) begin
-      while (kgl_dpi_hit_count(
-          model, b
-      ) > 0) begin
-        $display("model hit: block %0d arrival %0d time %0d flags %0h energies %0d %0d %0d %0d", b,
-                 kgl_dpi_hit_arrival(model, b), kgl_dpi_hit_time(model, b), kgl_dpi_hit_flags(
-                 model, b), kgl_dpi_hit_energy(model, b, 0), kgl_dpi_hit_energy(model, b, 1),
-                 kgl_dpi_hit_energy(model, b, 2), kgl_dpi_hit_energy(model, b, 3));
-        kgl_dpi_hit_pop(model, b);
-      end
     end
   endfunction
 
@@ -433,6 +420,9 @@ module kgl_top_bench
     apb_access_cycles = 0;
     apb_spanned_reset = 1'b0;
     apb_state = APB_SETUP;
+    if (!live && rst_n && release_edges == RELEASE_EDGES) begin
+      first_cycle_accesses++;
+    end
   endfunction
 
   function automatic void apb_step(input bit next_live);
@@ -501,8 +491,8 @@ module kgl_top_bench
         end
       end
       kgl_dpi_cycle(model, int'(sync));
-      if (trace_hits) begin
-        print_model_hits();
+      if (kgl_dpi_check_errors(model) != model_errors_seen) begin
+        model_mismatch();
       end
       if (beat_taken) begin
         sink_beat(longint'(m_axis_tdata), m_axis_tlast);
@@ -566,9 +556,8 @@ module kgl_top_bench
       $display("FAIL no reference model for this build");
       $fatal(1);
     end
-    trace_hits = $test$plusargs("trace_hits");
     void'($value$plusargs("stream_messages=%d", stream_message_limit));
-    kgl_dpi_keep_hits(model, int'(trace_hits));
+    kgl_dpi_keep_hits(model, 1);
 
     void'(kgl_wg_set_preset("poisson_8m"));
     void'(kgl_wg_set_option("rate=0"));
@@ -648,11 +637,15 @@ module kgl_top_bench
   task automatic assert_reset();
     @(negedge clk);
     rst_n = 1'b0;
+    if (kgl_dpi_check_errors(model) != model_errors_seen) begin
+      model_mismatch();
+    end
     kgl_dpi_reset(model);
     clear_stream();
     model_errors_seen = kgl_dpi_check_errors(model);
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       injected[b] = 0;
+      snapshot_skip_base[b] = kgl_dpi_check_skipped(model, CLASS_SNAPSHOT, b);
     end
   endtask
 
@@ -908,11 +901,9 @@ module kgl_top_bench
     wait_idle();
     wait_stream_quiet();
     kgl_dpi_finish(model);
-    model_errors_seen = kgl_dpi_check_errors(model);
     if (kgl_dpi_check_finish(model) != model_errors_seen) begin
       model_mismatch();
     end
-    model_errors_seen = kgl_dpi_check_errors(model);
     check_counters();
   endtask
 
@@ -941,20 +932,29 @@ module kgl_top_bench
         error($sformatf(
               "block %0d accepted plus buffer-full %0d, the model has %0d", b, rtl_sum, model_sum));
       end
-      if (counter_of(b, "snapshot_drop") != model_counter_of(b, "snapshot_drop")) begin
-        error($sformatf(
-              "block %0d SNAPSHOT_DROP %0d, the model has %0d",
-              b,
-              counter_of(
-                  b, "snapshot_drop"
-              ),
-              model_counter_of(
-                  b, "snapshot_drop"
-              )
-              ));
-      end
+      check_snapshot_drops(b);
     end
   endtask
+
+  // The model cannot know the packet buffer space, so SNAPSHOT_DROP must equal
+  // its own drops plus the snapshots it expected and the stream skipped.
+  function automatic void check_snapshot_drops(input int b);
+    int skipped;
+    skipped = kgl_dpi_check_skipped(model, CLASS_SNAPSHOT, b) - snapshot_skip_base[b];
+    if (counter_of(b, "snapshot_drop") != model_counter_of(b, "snapshot_drop") + skipped) begin
+      error($sformatf(
+            "block %0d SNAPSHOT_DROP %0d, the model has %0d and %0d snapshots were skipped",
+            b,
+            counter_of(
+                b, "snapshot_drop"
+            ),
+            model_counter_of(
+                b, "snapshot_drop"
+            ),
+            skipped
+            ));
+    end
+  endfunction
 
   // ACCEPTED against delivered singles-list packets plus SINGLES_LIST_DROP
   function automatic void reconcile_singles(input int mask);
@@ -1054,6 +1054,9 @@ module kgl_top_bench
   endfunction
 
   task automatic finish(input string name);
+    if (kgl_dpi_check_errors(model) != model_errors_seen) begin
+      model_mismatch();
+    end
     print_warnings();
     $display("stream: %0d singles, %0d prompt, %0d delayed, %0d frame marks, %0d beats",
              packets[PACKET_SINGLE], packets[PACKET_PROMPT], packets[PACKET_DELAYED],

@@ -739,6 +739,8 @@ int kgl_seq_set_block(int block, const char *key, int value)
         b->singles = value;
     else if (strcmp(key, "reject") == 0)
         b->reject = value;
+    else if (strcmp(key, "snapshot") == 0)
+        b->snapshot = value;
     else if (strcmp(key, "bypass") == 0)
         b->bypass = value;
     else if (strcmp(key, "holdoff") == 0)

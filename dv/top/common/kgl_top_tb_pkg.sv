@@ -60,6 +60,36 @@ package kgl_top_tb_pkg;
     input int id,
     input int block
   );
+  import "DPI-C" function int kgl_dpi_hit_timing_channel(
+    input int id,
+    input int block
+  );
+  import "DPI-C" function int kgl_dpi_hit_qualified(
+    input int id,
+    input int block
+  );
+  import "DPI-C" function int kgl_dpi_current();
+  import "DPI-C" function int kgl_dpi_built_count(
+    input int id,
+    input int block
+  );
+  import "DPI-C" function longint kgl_dpi_built_time(
+    input int id,
+    input int block
+  );
+  import "DPI-C" function int kgl_dpi_built_field(
+    input int id,
+    input int block,
+    input int field
+  );
+  import "DPI-C" function void kgl_dpi_built_pop(
+    input int id,
+    input int block
+  );
+  import "DPI-C" function void kgl_dpi_check_note(
+    input int id,
+    input string text
+  );
   import "DPI-C" function longint kgl_dpi_count(input int id);
   import "DPI-C" function int kgl_dpi_idle(input int id);
   import "DPI-C" function int kgl_dpi_state(

@@ -21,6 +21,13 @@ module tb_kgl_top_reset;
 
   kgl_top_bench u_bench ();
 
+  function automatic void check_first_cycle(input int expected);
+    if (u_bench.first_cycle_accesses != expected) begin
+      u_bench.error($sformatf("%0d accesses started in the first cycle after reset, expected %0d",
+                              u_bench.first_cycle_accesses, expected));
+    end
+  endfunction
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -32,6 +39,7 @@ module tb_kgl_top_reset;
     u_bench.reset_chip(RESET_CYCLES);
     u_bench.force_lanes(1'b1, 0, OVERRANGE_CODE, EDGE_CYCLES);
     u_bench.read_register(kgl_seq_global_address("ctrl"), value);
+    check_first_cycle(1);
 
     // Reset values and every error case
     u_bench.run_sequence("reset_values");
@@ -67,7 +75,20 @@ module tb_kgl_top_reset;
     u_bench.start_traffic("b2b_pairs", "pair_time=-1:1", seed + 100);
     u_bench.run_instants(TRAFFIC_INSTANTS + int'($urandom_range(200)));
     u_bench.reset_chip(RESET_CYCLES + int'($urandom_range(5)));
-    u_bench.wait_release();
+
+    // A write and overrange samples in the first cycle after that reset
+    u_bench.force_lanes(1'b1, 0, OVERRANGE_CODE, EDGE_CYCLES);
+    ticket = u_bench.apb_post(ACCESS_WRITE, kgl_seq_global_address("frame_period"),
+                              FRAME_PERIOD_VALUE, STROBE_ALL);
+    u_bench.apb_wait(ticket, rtl_error, rtl_data, model_error, model_data);
+    u_bench.check_access(ACCESS_WRITE, kgl_seq_global_address("frame_period"), FRAME_PERIOD_VALUE,
+                         0, 0, rtl_error, rtl_data, model_error, model_data);
+    u_bench.read_register(kgl_seq_global_address("frame_period"), value);
+    if (value != FRAME_PERIOD_VALUE) begin
+      u_bench.error($sformatf("FRAME_PERIOD %0h after a write in the first cycle", value));
+    end
+    check_first_cycle(2);
+    u_bench.write_register(kgl_seq_global_address("frame_period"), 0, 0);
     u_bench.run_sequence("reset_values");
     void'(kgl_seq_set("mask", 1));
     u_bench.run_sequence("table_spot_check");

@@ -14,17 +14,33 @@ module tb_kgl_top_target2;
 
   int seed;
   int singles;
-  longint start_instant;
   longint injected_before;
+  real phase_seconds;
+  longint base_injected[BLOCKS];
+  longint base_accepted[BLOCKS];
+  longint base_pileup[BLOCKS];
+  longint base_loss[BLOCKS];
+  longint base_delivered[BLOCKS];
+  longint base_list_drops[BLOCKS];
 
   kgl_top_bench u_bench ();
+
+  function automatic longint counter(input int block, input string name);
+    return longint'(unsigned'(u_bench.counter_of(block, name)));
+  endfunction
 
   // Runs Poisson traffic until the given number of pulses has been injected
   task automatic run_pulses(input int pulses, input int profile, input int phase);
     longint instants;
-    real seconds;
-    real rate;
 
+    for (int b = 0; b < BLOCKS; b++) begin
+      base_injected[b] = u_bench.injected[b];
+      base_accepted[b] = counter(b, "accepted");
+      base_pileup[b] = counter(b, "pileup");
+      base_loss[b] = counter(b, "loss");
+      base_delivered[b] = longint'(u_bench.singles_delivered[b]);
+      base_list_drops[b] = counter(b, "singles_list_drop");
+    end
     u_bench.link.set_profile_number(profile);
     u_bench.run_sequence("run");
     injected_before = u_bench.total_injected();
@@ -35,32 +51,66 @@ module tb_kgl_top_target2;
       instants += longint'(CHECK_INSTANTS);
     end
     u_bench.stop_traffic();
-    seconds = real'(instants) / SAMPLE_RATE;
-    rate = real'(u_bench.total_injected() - injected_before) / seconds;
-    $display("target 2 phase %0d: %0d pulses in %0.3f ms, %0.2f M/s (required %0.1f M/s)", phase,
-             u_bench.total_injected() - injected_before, seconds * 1.0e3, rate / 1.0e6,
-             REQUIRED_RATE / 1.0e6);
+    phase_seconds = real'(instants) / SAMPLE_RATE;
     u_bench.drain_and_check();
   endtask
 
-  task automatic report();
+  // Figures of one phase against the requirement
+  task automatic report(input string link_name, input int required_singles);
+    longint injected;
     longint accepted;
     longint pileup;
-    longint injected;
-    accepted = 0;
-    pileup   = 0;
+    longint loss;
+    longint delivered;
+    longint list_drops;
+    real block_rate;
+    real lowest;
+    real highest;
+
     injected = 0;
+    accepted = 0;
+    pileup = 0;
+    loss = 0;
+    delivered = 0;
+    list_drops = 0;
+    lowest = 1.0e12;
+    highest = 0.0;
     for (int b = 0; b < BLOCKS; b++) begin
-      $display("block %2d: injected %0d, accepted %0d, pile-up %0d, loss %0d, list drops %0d", b,
-               u_bench.injected[b], u_bench.counter_of(b, "accepted"), u_bench.counter_of(b,
-                                                                                          "pileup"
-               ), u_bench.counter_of(b, "loss"), u_bench.counter_of(b, "singles_list_drop"));
-      accepted += longint'(u_bench.counter_of(b, "accepted"));
-      pileup += longint'(u_bench.counter_of(b, "pileup"));
-      injected += u_bench.injected[b];
+      longint block_injected;
+      block_injected = u_bench.injected[b] - base_injected[b];
+      block_rate = real'(block_injected) / phase_seconds;
+      lowest = block_rate < lowest ? block_rate : lowest;
+      highest = block_rate > highest ? block_rate : highest;
+      $display("block %2d: injected %0d, accepted %0d, pile-up %0d, other loss %0d, delivered %0d, list drops %0d",
+               b, block_injected, counter(b, "accepted") - base_accepted[b],
+               counter(b, "pileup") - base_pileup[b], counter(b, "loss") - base_loss[b],
+               longint'(u_bench.singles_delivered[b]) - base_delivered[b],
+               counter(b, "singles_list_drop") - base_list_drops[b]);
+      injected += block_injected;
+      accepted += counter(b, "accepted") - base_accepted[b];
+      pileup += counter(b, "pileup") - base_pileup[b];
+      loss += counter(b, "loss") - base_loss[b];
+      delivered += longint'(u_bench.singles_delivered[b]) - base_delivered[b];
+      list_drops += counter(b, "singles_list_drop") - base_list_drops[b];
     end
-    $display("target 2: injected %0d, accepted %0d, pile-up %0d, unaccounted %0d", injected,
-             accepted, pileup, injected - accepted - pileup);
+    $display("target 2, %s link: %0d pulses in %0.3f ms", link_name, injected,
+             phase_seconds * 1.0e3);
+    $display("target 2, %s link: aggregate rate %0.2f M/s (required %0.1f M/s)", link_name,
+             real'(injected) / phase_seconds / 1.0e6, REQUIRED_RATE / 1.0e6);
+    $display("target 2, %s link: block rates %0.0f to %0.0f k/s (required %0.0f k/s)", link_name,
+             lowest / 1.0e3, highest / 1.0e3, REQUIRED_BLOCK_RATE / 1.0e3);
+    $display("target 2, %s link: accepted singles %0d (required at least %0d)", link_name,
+             accepted, required_singles);
+    $display("target 2, %s link: pile-up %0d, other losses %0d (required 0)", link_name, pileup,
+             loss);
+    $display("target 2, %s link: pulses not accounted for %0d (required 0)", link_name,
+             injected - accepted - pileup - loss);
+    $display("target 2, %s link: delivered %0d plus list drops %0d against accepted %0d", link_name,
+             delivered, list_drops, accepted);
+    if (accepted < longint'(required_singles)) begin
+      u_bench.error($sformatf("%s link: %0d singles accepted, the run needs %0d", link_name,
+                              accepted, required_singles));
+    end
   endtask
 
   initial begin
@@ -81,17 +131,11 @@ module tb_kgl_top_target2;
 
     // Full link, then a link too slow for the singles list
     run_pulses(singles + singles / PULSES_PER_LOSS, LINK_10G, 0);
-    report();
-    if (u_bench.packets[PACKET_SINGLE] < singles) begin
-      u_bench.error(
-          $sformatf(
-          "only %0d singles delivered, the run needs %0d", u_bench.packets[PACKET_SINGLE], singles
-          ));
-    end
+    report("10 Gb/s", singles);
     u_bench.check_identity(1'b1);
     u_bench.reconcile_singles(u_bench.all_blocks());
     run_pulses(singles / 2, LINK_THROTTLED, 1);
-    report();
+    report("throttled", 0);
     u_bench.check_identity(1'b1);
     u_bench.reconcile_singles(u_bench.all_blocks());
     u_bench.finish("tb_kgl_top_target2");
