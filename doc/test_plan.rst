@@ -41,9 +41,21 @@ first cycle after reset as ``doc/interface.rst`` defines it.
        type and length, checking that ``tlast`` comes exactly on the last beat
        and that every block's singles rise in time. Every beat also goes to the
        model's checker.
+   * - record checker
+     - A checker bound to ``kgl_blockbuild`` (``kgl_top_model_chk``) takes
+       every hit a lane hands to the block builder and every single the
+       builder makes, and compares them field by field with the model's, in
+       order per block. A difference there names the unit before it reaches
+       the stream.
    * - end of run
      - Clears the run bit, waits until ``STATUS.IDLE`` and the model agree, drains
        the stream, closes the model's checker and reads every counter.
+
+Hits and built singles are compared in full: time, the four channel
+energies, timing channel, qualified channels and flags of a hit, and time,
+crystal, energy, position and flags of a single. Records of one block are
+paired by time, and a record that finds no partner within 2,048 cycles is
+reported as missing on the other side.
 
 The link profiles are always ready, 10 Gb/s (25 beats in every 72 cycles, as
 credit), random ready on top of the link rate, long stalls, and a throttled
@@ -54,7 +66,9 @@ Checks
 ^^^^^^
 
 Prompt and delayed records must match the model packet for packet and in
-order. Singles-list packets must match per block and in order, where an entry
+order. A record the chip leaves out or adds is reported on its own, by the
+time of the later single, so the rest of the stream is still compared.
+Singles-list packets must match per block and in order, where an entry
 the chip dropped is skipped. Frame marks are checked for their structure and
 rising numbers. Packets of different classes may come in any order.
 
@@ -89,8 +103,11 @@ Tests
      - Register reads in the first cycle after reset with overrange codes on
        every lane, reset values of every register (ID and BUILD included),
        every ``pslverr`` case, a write pending over the end of reset, tables
-       kept over reset, reset in mid-traffic under random backpressure, and a
-       full run afterwards.
+       kept over reset, reset in mid-traffic under random backpressure, then
+       a write whose setup phase is the first cycle after that reset (read
+       back) with overrange codes on every lane in the same cycle (no
+       counter moves, because every block is disabled), and a full run
+       afterwards.
      -
    * - ``kgl_top_chain``
      - 16, 14, 128
@@ -123,7 +140,9 @@ Tests
      - 16, 14, 128
      - Target 2: Poisson pulses at 500 k/s on each of 16 blocks, the identity
        per block with pile-up as the only loss, then the same on the throttled
-       link with the singles-list reconciliation. It prints the measured rates.
+       link with the singles-list reconciliation. Each phase prints its
+       aggregate and per-block rates, accepted singles, pile-up, other losses
+       and unaccounted pulses next to the required values.
      - 1, 11, R1, R6
    * - ``kgl_top_backlog``
      - 16, 14, 128
@@ -140,10 +159,153 @@ Tests
      - 4, 12, 64
      - The chain test at the small corner of the parameters.
      -
+   * - ``kgl_top_snapshot``
+     - 16, 14, 128
+     - Snapshots of every block compared with the model, with PRE from 0,
+       POST beyond the hold-off, prescale 0 to 3, a clamped ``PRE + POST``
+       and one block with snapshots off, while blocks 2 and 3 get a second
+       pulse inside the CFT delay (d = 8). Then target 3 with two weight
+       sets, where no single may be lost behind the snapshot traffic.
+     -
+   * - ``kgl_top_isolation``
+     - 16, 14, 128
+     - Target 4: block 6 flooded at 20 M pulses/s against a run with block
+       6 quiet. The singles of the other blocks and their prompt and delayed
+       records among themselves must be identical in both runs.
+     -
+   * - ``kgl_top_reconfig``
+     - 32, 12, 64
+     - A commit of new hold-off and baseline settings on block 5 while its
+       singles wait in the buffer and the delay line, against a run that
+       writes the same shadows without the commit. The other blocks must be
+       identical in both runs, and block 5 must meet the identity.
+     -
 
 The build column gives ``NUM_BLOCKS``, ``SAMPLE_WIDTH`` and ``MERGE_DEPTH``.
-Review cases 2, 6, R3 and the snapshot class have no top-level test yet, and
-neither do tag errors, stuck channels or a commit during a run.
+Every value the requirements name for the three parameters is built by at
+least one test in ``make test``: 4, 16 and 32 blocks, 12, 14 and 16-bit
+samples, and merge depths of 64, 128 and 512.
+Review cases 2, 6 and R3 have no top-level test yet, and neither do tag
+errors or stuck channels.
+
+Snapshots and targets 3 and 4
+-----------------------------
+
+The checker compares every snapshot packet with the model's, block by block
+and in order. The model predicts every snapshot the lane takes, but it cannot
+know the free space of a block's packet buffer, so a snapshot the chip drops
+for space is skipped in the comparison. At the end of a run ``SNAPSHOT_DROP``
+must equal the model's own drops plus the snapshots that were skipped.
+
+Target 3 runs every block at 500 k pulses/s (250 k/s Poisson and the rest
+in pairs between random blocks) with snapshots of 32 words of every hit, on
+the 10 Gb/s link. The requirement holds only while every block has a
+snapshot waiting, so frame marks every 100 instants take about a quarter of
+the link. The block with the largest weight share then still offers about
+1.4 times the snapshots its share can carry. The shares are counted from
+3,000 instants after the start until the block with the smallest weight has
+delivered the required number. The two weight sets are block 0 at 3 and the
+others at 2, and weights 1 to 8 over blocks 0 to 7 and again over blocks 8 to
+15. Each block's share of the delivered snapshots must be within 5% of its
+share of the weights (ratio 0.95 to 1.05), every block must have dropped
+snapshots, and no block may lose a single to buffer space or lateness.
+
+Target 4 floods block 6 with Poisson pulses at 20 M/s. The generator keeps
+that block's pulses 4 instants apart instead of 8 (``resolution.6=4``), so
+a pulse that comes closer is moved back to 4 instants after the previous
+one. The block's own counts are compared with the model only, because
+pulses closer than R can merge into one arrival. Its pulses end with the
+traffic (``until.6``), so the run can stop. A token bucket of about 300 k
+singles/s holds the block. The other fifteen blocks carry 500 k pulses/s
+each, 200 k/s of them in pairs among themselves, and must meet the identity.
+Every block draws its pulses from its own random streams, so both runs give
+the other blocks the same samples.
+
+Lane testbench
+--------------
+
+``tb_kgl_lane`` runs one ``kgl_lane`` against the C model without the rest of
+the chip. It stands in for the controller the way ``kgl_ctrl`` works: a
+``COMMIT`` write reaches the model in the cycle it completes, and
+``ctrl_lane_commit`` is offered from the next commit slot until the lane
+acknowledges it. Every hit record is compared with the model bit for bit,
+and at the end of each case the event counts, the stuck and baseline status
+and the state trace must agree.
+
+The state trace has no tolerance. The bench follows the model's lock from the
+stimulus and rebuilds the state of every instant as the specification gives
+it, so a block is busy from a + 1 to a + Heff - 1 and a drain starts with its
+deciding instant. From the display delays in the lane design (Status and
+events) it predicts the cycle in which ``lane_ctrl_state`` must show each
+change, and the lane must show it in exactly that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Test
+     - Seeds
+     - Covers
+   * - ``kgl_lane``
+     - 1
+     - The directed cases, 14-bit samples. Target 1 runs the same build
+       with ``+suite=sweep``.
+   * - ``kgl_lane_random``
+     - 1 to 8
+     - Random settings, Poisson pulses at 0.1 to 3 M/s and lane skew, with a
+       tag error, a commit or a start near the 48-bit wrap on some seeds.
+   * - ``kgl_lane_w12``, ``kgl_lane_w16``
+     - 1
+     - The random case with 12 and 16-bit samples.
+
+These directed cases cover the arrival rule, the hit flags and pile-up:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 56 16
+
+   * - Case
+     - Covers
+     - Review cases
+   * - ``pairs_m_single``, ``pairs_m_double``
+     - Pairs whose second pulse starts m - 4 to m + 4 instants after the
+       first, with sizes 1:1, 4:1 and 1:4. Each pair must give exactly two
+       arrival outcomes.
+     - R7
+   * - ``double_lobe_16_16``, ``double_lobe_8_24``
+     - Nine isolated double-MWD pulses from 10% to 90% of full scale with no
+       pile-up count. The double-MWD hold-off cases also expect exactly one.
+     - R8
+   * - ``pair_spacing``
+     - Pairs 4 to 8 instants apart at four sample phases. It prints the
+       smallest spacing from which every pair gives two arrivals.
+     -
+   * - ``pileup_cft_delay_4``, ``pileup_cft_delay_8``
+     - A second edge 2 to d - 1 instants after the first, inside the CFT
+       delay, in all three size ratios.
+     -
+   * - ``flags_stuck``
+     - A channel that becomes stuck from 2 instants before to 2 after the
+       arrival, and a stuck channel with the largest energy, which must not
+       time its hit.
+     -
+   * - ``flags_overrange``
+     - Code 0 on one channel ending around the arrival or starting around
+       the energy pick p.
+     -
+   * - ``flags_after_reset``
+     - The first hits after three resets, with a channel stuck since the
+       lock and a saturating pulse.
+     -
+   * - ``commit_skew_0`` to ``commit_skew_3``
+     - Commits in idle and busy with the lane skewed by 0 to 3 cycles, so
+       the deciding channel 3 falls in each of the cycles S + 3 to S + 6.
+     -
+
+With the generator's pulse shape (rise 0.7 and decay 4.5 instants), noise of
+2 codes and an arrival threshold of 150, ``pair_spacing`` measures 6 instants
+for sizes 1:1 and 4:1 and 5 instants for 1:4. Pulses 4 instants apart, as on
+the flooded block of target 4, are not always resolved.
 
 Cover points
 ------------
@@ -185,6 +347,16 @@ Cover points
      - ``kgl_top_holdoff32``
    * - frame marks merged and sent
      - ``kgl_top_pairs``, ``kgl_top_backlog``
+   * - snapshot with PRE 0, POST beyond the hold-off, prescale, clamped length
+     - ``kgl_top_snapshot``
+   * - snapshot refused for packet buffer space
+     - ``kgl_top_snapshot``
+   * - second pulse inside the CFT delay
+     - ``kgl_top_snapshot``
+   * - commit with singles of the block in the buffer and the delay line
+     - ``kgl_top_reconfig``
+   * - block flooded at 20 M pulses/s
+     - ``kgl_top_isolation``
 
 Running
 -------
@@ -193,10 +365,13 @@ Running
 2,000 singles. ``make targets`` runs target 2 at full length (10,000 singles
 by default, ``TARGET2_SINGLES`` and ``TARGET2_SEEDS`` change it) and prints
 the measured figures next to the required ones. A run that fails to meet a
-target fails.
+target fails. ``make target3`` runs the share part of ``kgl_top_snapshot``
+until every block has delivered 1,000 snapshots (``TARGET3_SNAPSHOTS``),
+where ``make test`` stops at 50. ``make target4`` floods for 200,000 instants
+(``TARGET4_INSTANTS``), where ``make test`` floods for 12,000.
 
 A failing run can be repeated with ``+trace_hits``, which prints every hit of
-the model as it leaves its lane, and ``+stream_messages=N`` lifts the limit on
+the model as the record checker pairs it with the chip's, and ``+stream_messages=N`` lifts the limit on
 printed stream mismatches. ``+generator=KEY=VALUE`` adds a generator option,
 for example ``+generator=sigma=0`` to remove the noise.
 

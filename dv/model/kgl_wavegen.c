@@ -33,6 +33,7 @@ struct block {
     struct rng arrival;
     struct rng attribute;
     struct rng noise;
+    struct rng follow;
     double next_arrival;
     long periodic_index;
 
@@ -281,6 +282,9 @@ void kgl_wavegen_defaults(struct kgl_wg_config *config)
     config->position_y = 0.5;
     config->pair_mode = KGL_WG_PAIR_NONE;
     config->pair_block_b = 8;
+    config->pair_blocks = 0xFFFFFFFFu;
+    config->follow_min = 2.0;
+    config->follow_max = 7.0;
 }
 
 const char *kgl_wavegen_preset_name(int index)
@@ -463,6 +467,23 @@ static int set_pair(struct kgl_wg_config *config, char **field, int count)
     return -1;
 }
 
+static int set_burst(struct kgl_wg_config *config, char **field, int count)
+{
+    struct kgl_wg_burst *burst = &config->burst[config->burst_count];
+    long pairs;
+    long first;
+
+    if (count != 4 || config->burst_count == KGL_WG_MAX_BURSTS)
+        return -1;
+    if (!parse_number(field[0], &burst->t0) || !parse_integer(field[1], &pairs) ||
+        !parse_number(field[2], &burst->delta) || !parse_integer(field[3], &first))
+        return -1;
+    burst->count = (int)pairs;
+    burst->first = (int)first;
+    config->burst_count++;
+    return 0;
+}
+
 static int set_fault(struct kgl_wg_config *config, const char *key, char **field, int count)
 {
     long value[4];
@@ -528,7 +549,8 @@ int kgl_wavegen_option(struct kgl_wg_config *config, const char *text)
     if (strcmp(buffer, "amplitude") == 0 || strcmp(buffer, "position") == 0 ||
         strcmp(buffer, "pair") == 0 || strcmp(buffer, "drift") == 0 ||
         strcmp(buffer, "overrange") == 0 || strcmp(buffer, "pair_time") == 0 ||
-        strcmp(buffer, "tag_error") == 0 || strcmp(buffer, "stuck") == 0) {
+        strcmp(buffer, "tag_error") == 0 || strcmp(buffer, "stuck") == 0 ||
+        strcmp(buffer, "follow_gap") == 0 || strcmp(buffer, "pair_burst") == 0) {
         count = split_fields(value, field, KGL_WG_MAX_AMPLITUDES + 1);
         if (count < 0)
             return -1;
@@ -547,6 +569,13 @@ int kgl_wavegen_option(struct kgl_wg_config *config, const char *text)
         if (count == 2 && strcmp(buffer, "pair_time") == 0)
             return parse_number(field[0], &config->pair_time_min) &&
                    parse_number(field[1], &config->pair_time_max) ? 0 : -1;
+        if (count == 2 && strcmp(buffer, "follow_gap") == 0)
+            return parse_number(field[0], &config->follow_min) &&
+                   parse_number(field[1], &config->follow_max) ? 0 : -1;
+        if (strcmp(buffer, "follow_gap") == 0)
+            return -1;
+        if (strcmp(buffer, "pair_burst") == 0)
+            return set_burst(config, field, count);
         return set_fault(config, buffer, field, count);
     }
 
@@ -556,6 +585,12 @@ int kgl_wavegen_option(struct kgl_wg_config *config, const char *text)
 
         config->seed = strtoull(value, &end, 0);
         return end != value && *end == '\0' ? 0 : -1;
+    }
+    if (strcmp(buffer, "pair_blocks") == 0) {
+        if (!parse_integer(value, &integer))
+            return -1;
+        config->pair_blocks = (uint32_t)integer;
+        return 0;
     }
     if (strcmp(buffer, "blocks") == 0 || strcmp(buffer, "width") == 0 ||
         parse_index(buffer, "pedestal", &index) || parse_index(buffer, "skew", &index)) {
@@ -584,13 +619,18 @@ int kgl_wavegen_option(struct kgl_wg_config *config, const char *text)
     if (!parse_number(value, &number))
         return -1;
     if (parse_index(buffer, "sigma", &index) || parse_index(buffer, "rate", &index) ||
-        parse_index(buffer, "resolution", &index)) {
+        parse_index(buffer, "resolution", &index) || parse_index(buffer, "follow", &index) ||
+        parse_index(buffer, "until", &index)) {
         double *target = config->resolution;
 
         if (buffer[0] == 's')
             target = config->noise_sigma;
         else if (strncmp(buffer, "rate", 4) == 0)
             target = config->rate;
+        else if (buffer[0] == 'f')
+            target = config->follow;
+        else if (buffer[0] == 'u')
+            target = config->until;
 
         if (index >= KGL_WG_MAX_BLOCKS)
             return -1;
@@ -626,10 +666,33 @@ static int fail(char *message, size_t size, const char *text)
     return -1;
 }
 
+/* Blocks that random pairs may use */
+static int pair_block_count(const struct kgl_wg_config *config)
+{
+    int count = 0;
+    int i;
+
+    for (i = 0; i < config->num_blocks; i++)
+        count += (int)((config->pair_blocks >> i) & 1u);
+    return count;
+}
+
+static int pair_block_at(const struct kgl_wg_config *config, int position)
+{
+    int i;
+
+    for (i = 0; i < config->num_blocks; i++) {
+        if (((config->pair_blocks >> i) & 1u) && position-- == 0)
+            return i;
+    }
+    return 0;
+}
+
 int kgl_wavegen_validate(const struct kgl_wg_config *config, char *message, size_t size)
 {
     int blocks = config->num_blocks;
     int code_max = (1 << config->sample_width) - 1;
+    int paired;
     double load;
     int i;
 
@@ -647,12 +710,22 @@ int kgl_wavegen_validate(const struct kgl_wg_config *config, char *message, size
     if (config->drift_amplitude != 0.0 && !(config->drift_period > 0.0))
         return fail(message, size, "drift period must be positive");
 
+    paired = pair_block_count(config);
+    if (config->pair_mode == KGL_WG_PAIR_RANDOM && paired < 2)
+        return fail(message, size, "random pairs need two blocks in pair_blocks");
+    if (!(config->follow_min > 0.0 && config->follow_max >= config->follow_min))
+        return fail(message, size, "follow gap needs 0 < min <= max");
+
     for (i = 0; i < blocks; i++) {
         if (!(config->noise_sigma[i] >= 0.0 && config->rate[i] >= 0.0 && config->resolution[i] >= 0.0))
             return fail(message, size, "sigma, rate and resolution must not be negative");
-        load = config->rate[i] / KGL_WG_SAMPLE_RATE;
-        if (config->pair_mode == KGL_WG_PAIR_RANDOM)
-            load += 2.0 * config->pair_rate / KGL_WG_SAMPLE_RATE / blocks;
+        if (!(config->follow[i] >= 0.0 && config->follow[i] <= 1.0))
+            return fail(message, size, "follow fraction must be 0 to 1");
+        if (!(config->until[i] >= 0.0))
+            return fail(message, size, "until must not be negative");
+        load = config->rate[i] * (1.0 + config->follow[i]) / KGL_WG_SAMPLE_RATE;
+        if (config->pair_mode == KGL_WG_PAIR_RANDOM && ((config->pair_blocks >> i) & 1u))
+            load += 2.0 * config->pair_rate / KGL_WG_SAMPLE_RATE / paired;
         else if (config->pair_mode == KGL_WG_PAIR_FIXED)
             load += config->pair_rate / KGL_WG_SAMPLE_RATE;
         if (config->spacing == 0.0 && load * config->resolution[i] > 0.9)
@@ -694,6 +767,13 @@ int kgl_wavegen_validate(const struct kgl_wg_config *config, char *message, size
          config->pair_block_a == config->pair_block_b))
         return fail(message, size, "pair needs two different blocks");
 
+    for (i = 0; i < config->burst_count; i++) {
+        const struct kgl_wg_burst *burst = &config->burst[i];
+
+        if (burst->t0 < 0.0 || burst->count < 1 || burst->first < 0 ||
+            burst->first + 2 * burst->count > blocks || fabs(burst->delta) > KGL_WG_MAX_PAIR_TIME)
+            return fail(message, size, "bad pair burst");
+    }
     for (i = 0; i < config->tag_error_count; i++)
         if (config->tag_error[i].lane < 0 || config->tag_error[i].lane >= blocks)
             return fail(message, size, "tag error on a missing lane");
@@ -861,6 +941,8 @@ static void next_arrival(struct kgl_wg *generator, struct block *block, int inde
     } else {
         block->next_arrival += rng_exponential(&block->arrival) * KGL_WG_SAMPLE_RATE / config->rate[index];
     }
+    if (config->until[index] > 0.0 && block->next_arrival >= config->until[index])
+        block->next_arrival = INFINITY;
 }
 
 static void next_pair(struct kgl_wg *generator)
@@ -883,13 +965,29 @@ static void add_pair(struct kgl_wg *generator)
     double delta;
 
     if (config->pair_mode == KGL_WG_PAIR_RANDOM) {
+        blocks = pair_block_count(config);
         a = (int)(blocks * rng_uniform(rng));
         b = (a + 1 + (int)((blocks - 1) * rng_uniform(rng))) % blocks;
+        a = pair_block_at(config, a);
+        b = pair_block_at(config, b);
     }
     delta = config->pair_time_min + (config->pair_time_max - config->pair_time_min) * rng_uniform(rng);
     insert_pending(&generator->block[a], generator->next_pair, generator->next_pair_id);
     insert_pending(&generator->block[b], generator->next_pair + delta, generator->next_pair_id);
     generator->next_pair_id++;
+}
+
+/* A second pulse shortly after an arrival, for pile-up inside the CFT delay.
+ * It has its own random stream, so other settings keep their pulses. */
+static void add_follower(struct kgl_wg *generator, struct block *block, int index)
+{
+    const struct kgl_wg_config *config = &generator->config;
+    double gap;
+
+    if (config->follow[index] <= 0.0 || rng_uniform(&block->follow) >= config->follow[index])
+        return;
+    gap = config->follow_min + (config->follow_max - config->follow_min) * rng_uniform(&block->follow);
+    insert_pending(block, block->next_arrival + gap, -1);
 }
 
 /* Generates arrivals chunk by chunk until every pulse that can start at or
@@ -908,6 +1006,7 @@ static void advance(struct kgl_wg *generator, double instant)
 
             while (block->next_arrival < end) {
                 insert_pending(block, block->next_arrival, -1);
+                add_follower(generator, block, i);
                 next_arrival(generator, block, i);
             }
         }
@@ -925,6 +1024,27 @@ static void advance(struct kgl_wg *generator, double instant)
                 schedule(generator, i, &block->pending[block->pending_head]);
                 block->pending_head++;
             }
+        }
+    }
+}
+
+/* Pairs placed at fixed times, for example across a wrap of the time base */
+static void add_bursts(struct kgl_wg *generator)
+{
+    const struct kgl_wg_config *config = &generator->config;
+    int i;
+    int k;
+
+    for (i = 0; i < config->burst_count; i++) {
+        const struct kgl_wg_burst *burst = &config->burst[i];
+
+        for (k = 0; k < burst->count; k++) {
+            double t = burst->t0 + k;
+
+            insert_pending(&generator->block[burst->first + 2 * k], t, generator->next_pair_id);
+            insert_pending(&generator->block[burst->first + 2 * k + 1], t + burst->delta,
+                           generator->next_pair_id);
+            generator->next_pair_id++;
         }
     }
 }
@@ -986,8 +1106,11 @@ struct kgl_wg *kgl_wavegen_new(const struct kgl_wg_config *config)
         block->full_scale = lowest;
         next_arrival(generator, block, i);
     }
+    for (i = 0; i < config->num_blocks; i++)
+        rng_seed(&generator->block[i].follow, config->seed, 3 * KGL_WG_MAX_BLOCKS + 1 + (uint64_t)i);
     rng_seed(&generator->pair_rng, config->seed, 3 * KGL_WG_MAX_BLOCKS);
     next_pair(generator);
+    add_bursts(generator);
     return generator;
 }
 

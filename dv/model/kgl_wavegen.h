@@ -16,6 +16,7 @@ extern "C" {
 #define KGL_WG_MAX_FAULTS 16
 #define KGL_WG_SAMPLE_RATE 112.5e6
 #define KGL_WG_MAX_PAIR_TIME 1024.0
+#define KGL_WG_MAX_BURSTS 4
 
 enum kgl_wg_amplitude_mode {
     KGL_WG_AMPLITUDE_UNIFORM,
@@ -46,6 +47,14 @@ struct kgl_wg_tag_error {
     int kind;
 };
 
+/* Pair k of a burst is blocks first + 2k and first + 2k + 1, at t0 + k and t0 + k + delta */
+struct kgl_wg_burst {
+    double t0;
+    int count;
+    double delta;
+    int first;
+};
+
 struct kgl_wg_stuck {
     int lane;
     int channel;
@@ -68,8 +77,9 @@ struct kgl_wg_config {
     double tau_decay;
     double resolution[KGL_WG_MAX_BLOCKS];
 
-    /* arrivals */
+    /* arrivals, none of a block's own after its until time when that is set */
     double rate[KGL_WG_MAX_BLOCKS];
+    double until[KGL_WG_MAX_BLOCKS];
     double spacing;
 
     /* amplitude */
@@ -91,9 +101,18 @@ struct kgl_wg_config {
     int pair_mode;
     int pair_block_a;
     int pair_block_b;
+    uint32_t pair_blocks;
     double pair_rate;
     double pair_time_min;
     double pair_time_max;
+
+    int burst_count;
+    struct kgl_wg_burst burst[KGL_WG_MAX_BURSTS];
+
+    /* second pulse on the same block, inside the pulse-pair resolution */
+    double follow[KGL_WG_MAX_BLOCKS];
+    double follow_min;
+    double follow_max;
 
     /* lane faults */
     int skew[KGL_WG_MAX_BLOCKS];

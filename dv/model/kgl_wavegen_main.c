@@ -487,6 +487,72 @@ static void check_lanes(void)
     kgl_wavegen_free(generator);
 }
 
+/* random pairs kept to a block mask, and a follow-up pulse after every arrival of block 3 */
+static void check_pair_mask_and_follow(void)
+{
+    const char *option[] = {"blocks=8", "sigma=0", "pair_blocks=0xF6", "pair_rate=2e6",
+                            "rate=100e3", "follow.3=1", "follow_gap=3:6", "resolution.3=2"};
+    struct kgl_wg *generator = build("b2b_pairs", option, 8);
+    long outside = 0;
+    long pulses = 0;
+    long in_gap = 0;
+    double last = -INFINITY;
+    size_t total;
+    size_t i;
+
+    if (generator == NULL) {
+        report("pair mask: run created", 0.0, "", 0);
+        return;
+    }
+    run_instants(generator, 200000);
+    total = kgl_wavegen_truth_count(generator);
+    for (i = 0; i < total; i++) {
+        const struct kgl_wg_truth *truth = kgl_wavegen_truth_at(generator, i);
+
+        if (truth->pair >= 0 && !((0xF6u >> truth->block) & 1u))
+            outside++;
+        if (truth->block == 3) {
+            pulses++;
+            if (truth->t0 - last >= 3.0 && truth->t0 - last <= 6.0)
+                in_gap++;
+            last = truth->t0;
+        }
+    }
+    report("pair mask: paired pulses outside the mask", (double)outside, "0", outside == 0);
+    report("follow: share of followers in the gap", pulses ? 2.0 * in_gap / pulses : 0.0,
+           ">= 0.95", pulses > 0 && 2.0 * in_gap >= 0.95 * pulses);
+    kgl_wavegen_free(generator);
+}
+
+/* three pairs placed by a burst, and none of them on other blocks */
+static void check_burst(void)
+{
+    const char *option[] = {"blocks=8", "sigma=0", "rate=0", "pair_burst=1000:3:1.5:2"};
+    struct kgl_wg *generator = build("poisson_8m", option, 4);
+    long placed = 0;
+    long stray = 0;
+    size_t i;
+
+    if (generator == NULL) {
+        report("burst: run created", 0.0, "", 0);
+        return;
+    }
+    run_instants(generator, 2000);
+    for (i = 0; i < kgl_wavegen_truth_count(generator); i++) {
+        const struct kgl_wg_truth *truth = kgl_wavegen_truth_at(generator, i);
+        int k = (truth->block - 2) / 2;
+        double expected = 1000.0 + k + ((truth->block - 2) % 2 ? 1.5 : 0.0);
+
+        if (truth->block >= 2 && truth->block < 8 && fabs(truth->t0 - expected) < 1e-9)
+            placed++;
+        else
+            stray++;
+    }
+    report("burst: pulses at their times", (double)placed, "6", placed == 6);
+    report("burst: other pulses", (double)stray, "0", stray == 0);
+    kgl_wavegen_free(generator);
+}
+
 static int self_check(void)
 {
     const char *pileup_option[] = {"blocks=4"};
@@ -502,6 +568,8 @@ static int self_check(void)
     check_waveform();
     check_reproducible();
     check_lanes();
+    check_pair_mask_and_follow();
+    check_burst();
     printf("%d failed\n", failures);
     return failures != 0;
 }

@@ -27,7 +27,7 @@ $(TOP_TB_LIBRARY): $(foreach source,$(TOP_TB_C_SOURCES),$(TOP_TB_C_BUILD)/$(base
 	$(AR) rcs $@ $^
 
 TOP_TB_SOURCES := $(TOP_TB_COMMON)/kgl_top_tb_pkg.sv $(TOP_TB_COMMON)/kgl_top_bench.sv \
-  $(TOP_TB_LIBRARY)
+  dv/checkers/kgl_top_model_chk.sv dv/checkers/kgl_top_model_bind.sv $(TOP_TB_LIBRARY)
 TOP_TB_CHAIN := dv/top/kgl_top_chain/tb_kgl_top_chain.sv
 
 TOP_TESTS_ALL := \
@@ -39,7 +39,10 @@ TOP_TESTS_ALL := \
   dv/top/kgl_top_target2 \
   dv/top/kgl_top_backlog \
   dv/top/kgl_top_holdoff32 \
-  dv/top/kgl_top_sweep_small
+  dv/top/kgl_top_sweep_small \
+  dv/top/kgl_top_snapshot \
+  dv/top/kgl_top_isolation \
+  dv/top/kgl_top_reconfig
 
 SRCS_kgl_top_reset := $(TOP_TB_SOURCES)
 SRCS_kgl_top_chain := $(TOP_TB_SOURCES)
@@ -50,19 +53,27 @@ SRCS_kgl_top_target2 := $(TOP_TB_SOURCES)
 SRCS_kgl_top_backlog := $(TOP_TB_SOURCES)
 SRCS_kgl_top_holdoff32 := $(TOP_TB_SOURCES)
 SRCS_kgl_top_sweep_small := $(TOP_TB_SOURCES) $(TOP_TB_CHAIN)
+SRCS_kgl_top_snapshot := $(TOP_TB_SOURCES) dv/top/kgl_top_isolation/kgl_top_stream_log.sv
+SRCS_kgl_top_isolation := $(TOP_TB_SOURCES)
+SRCS_kgl_top_reconfig := $(TOP_TB_SOURCES) dv/top/kgl_top_isolation/kgl_top_stream_log.sv
 
 SEEDS_kgl_top_reset := 1 2
 SEEDS_kgl_top_chain := 1 2
-SEEDS_kgl_top_pairs := 1
-SEEDS_kgl_top_time := 1
-SEEDS_kgl_top_static := 1
-SEEDS_kgl_top_target2 := 1
-SEEDS_kgl_top_backlog := 1
-SEEDS_kgl_top_holdoff32 := 1
-SEEDS_kgl_top_sweep_small := 1
+SEEDS_kgl_top_pairs := 1 2
+SEEDS_kgl_top_time := 1 2
+SEEDS_kgl_top_static := 1 2
+SEEDS_kgl_top_target2 := 1 2
+SEEDS_kgl_top_backlog := 1 2
+SEEDS_kgl_top_holdoff32 := 1 2
+SEEDS_kgl_top_sweep_small := 1 2
+SEEDS_kgl_top_snapshot := 1
+SEEDS_kgl_top_isolation := 1
+SEEDS_kgl_top_reconfig := 1
 
 # The CI run of target 2 is short; make targets runs it at full length.
 PLUSARGS_kgl_top_target2 := +singles=2000
+PLUSARGS_kgl_top_snapshot := +snapshots=50
+PLUSARGS_kgl_top_isolation := +instants=12000
 TARGET2_SINGLES ?= 10000
 TARGET2_SEEDS ?= 1 2
 
@@ -74,3 +85,23 @@ targets: $(BUILD)/sim/kgl_top_target2/simv
 	  grep -E '^(target|block|PASS|FAIL)' target2_seed$$seed.log; \
 	  grep -q '^PASS tb_kgl_top_target2$$' target2_seed$$seed.log || exit 1; \
 	done
+
+# Targets 3 and 4 at full length. CI runs both tests short, with a floor of 50
+# snapshots per block and 12,000 instants of flood.
+TARGET3_SNAPSHOTS ?= 1000
+TARGET4_INSTANTS ?= 200000
+
+.PHONY: target3 target4
+target3: $(BUILD)/sim/kgl_top_snapshot/simv
+	@cd $(BUILD)/sim/kgl_top_snapshot && \
+	  ./simv $(SIM_RUN_FLAGS) +verilator+seed+1 +seed=1 +shares_only \
+	    +snapshots=$(TARGET3_SNAPSHOTS) > target3.log 2>&1; \
+	  grep -E '^(target|block|PASS|FAIL)' target3.log; \
+	  grep -q '^PASS tb_kgl_top_snapshot$$' target3.log
+
+target4: $(BUILD)/sim/kgl_top_isolation/simv
+	@cd $(BUILD)/sim/kgl_top_isolation && \
+	  ./simv $(SIM_RUN_FLAGS) +verilator+seed+1 +seed=1 +instants=$(TARGET4_INSTANTS) \
+	    > target4.log 2>&1; \
+	  grep -E '^(target|run|  admission|PASS|FAIL)' target4.log; \
+	  grep -q '^PASS tb_kgl_top_isolation$$' target4.log
