@@ -10,7 +10,7 @@ KGL_MERGE_DEPTH ?= 128
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(KGL_UNIT)
-export DESIGN_NICKNAME = $(KGL_UNIT)_b$(KGL_NUM_BLOCKS)
+export DESIGN_NICKNAME = $(KGL_UNIT)_b$(KGL_NUM_BLOCKS)_w$(KGL_SAMPLE_WIDTH)_d$(KGL_MERGE_DEPTH)
 export WORK_HOME ?= $(KGL_ROOT)/build/syn
 
 # A unit ignores the parameters it does not have
@@ -26,9 +26,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export TMPDIR = /tmp
-ifeq ($(KGL_UNIT),kgl_top)
 export SYNTH_CANONICALIZE_TCL = $(KGL_ROOT)/syn/synth.tcl
-endif
 
 # Every RAM macro the wrappers can pick, whether or not this build uses it
 KGL_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \

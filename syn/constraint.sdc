@@ -9,14 +9,27 @@ set input_delay_min 20
 set output_delay_max [expr {0.4 * $clk_period}]
 set output_delay_min -20
 
+# Port delays count from the clock pin of one of our own flops, because the
+# neighbour's flops hang on the same clock tree and see about the same
+# insertion delay. Counted from the ideal edge, every port to register path
+# would need hold buffers worth the whole insertion delay once the tree is
+# built. While the clock is ideal the reference changes nothing. We skip the
+# RAM macros, whose clock pins can sit at another latency.
+set reference ""
+foreach pin [all_registers -clock_pins] {
+  if {![string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    set reference $pin
+    break
+  }
+}
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max $input_delay_max $data_inputs
-set_input_delay -clock clk -min $input_delay_min $data_inputs
+set_input_delay -clock clk -reference_pin $reference -max $input_delay_max $data_inputs
+set_input_delay -clock clk -reference_pin $reference -min $input_delay_min $data_inputs
 
 # A negative minimum output delay stands for the hold time of the flop that
 # receives the output.
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+set_output_delay -clock clk -reference_pin $reference -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -reference_pin $reference -min $output_delay_min [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -40,7 +40,11 @@ proc out {line} {
   puts $line
 }
 
-# Cells and area per unit
+# Cells, area, flops and macros per unit
+set registers {}
+foreach cell [all_registers -cells] {
+  dict set registers [get_full_name $cell] 1
+}
 set units {}
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
@@ -57,32 +61,37 @@ foreach cell [get_cells -hierarchical *] {
   set path [split [get_full_name $cell] /]
   set unit [expr {[llength $path] > 1 ? [lindex $path 0] : $top}]
   if {![dict exists $units $unit]} {
-    dict set units $unit {cells 0 area 0.0 macros 0}
+    dict set units $unit {cells 0 area 0.0 flops 0 macros 0}
   }
   dict with units $unit {
     incr cells
     set area [expr {$area + $cell_area($ref)}]
     if {[string match fake* $ref]} {
       incr macros
+    } elseif {[dict exists $registers [get_full_name $cell]]} {
+      incr flops
     }
   }
 }
 
 out "$top at corner $corner, [expr {$routed ? {routed} : {synthesized}}]"
 out ""
-out [format "%-32s %9s %12s %7s" unit cells "area (um2)" macros]
+out [format "%-32s %9s %12s %8s %7s" unit cells "area (um2)" flops macros]
 set total_cells 0
 set total_area 0.0
+set total_flops 0
 set total_macros 0
 foreach unit [lsort -dictionary [dict keys $units]] {
   dict with units $unit {
-    out [format "%-32s %9d %12.1f %7d" $unit $cells $area $macros]
+    out [format "%-32s %9d %12.1f %8d %7d" $unit $cells $area $flops $macros]
     incr total_cells $cells
     set total_area [expr {$total_area + $area}]
+    incr total_flops $flops
     incr total_macros $macros
   }
 }
-out [format "%-32s %9d %12.1f %7d" total $total_cells $total_area $total_macros]
+out [format "%-32s %9d %12.1f %8d %7d" total $total_cells $total_area $total_flops \
+  $total_macros]
 
 # Port paths get groups of their own, so clk holds the internal paths
 group_path -name input -from [all_inputs -no_clocks]
