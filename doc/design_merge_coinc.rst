@@ -15,7 +15,10 @@ Structure
 ``kgl_merge`` holds one *leaf slot* per block. A round-robin arbiter
 (``kgl_rr_arb``) pops one visible head per cycle from ``kgl_admit`` into an
 empty slot, and the slot then waits until its sample count is below the horizon
-``ctrl_merge_horizon``. Above the slots sits a binary tree of two-way nodes
+``ctrl_merge_horizon``. The pop goes to ``kgl_admit`` from a register, so the
+arbiter is not in a path between the two units. The granted slot already
+holds the single while ``kgl_admit`` still shows it as the head, so a stale
+head is never requested twice. Above the slots sits a binary tree of two-way nodes
 (``kgl_merge_node``), ``log2(N)`` levels deep with ``N`` rounded up to a power of
 two. Every node owns a two-entry ``kgl_fifo`` and moves one single per cycle
 from its children into it, the earlier one first and the left (lower) child on
@@ -80,6 +83,8 @@ Latency and rate
      - Cycles (16 blocks)
    * - pop to slot
      - 1
+   * - grant to ``merge_admit_pop_valid``
+     - 1
    * - eligible slot to ``merge_coinc_single_valid``
      - ``log2(N) + 1`` (5)
    * - release to singles-list copy
@@ -98,13 +103,15 @@ The unit testbench measures the release rate of a backlog held back by
      - 5 blocks
    * - 128 (40) singles spread over all blocks
      - 1.02 cycles per single
-     - 1.03 cycles per single
+     - 1.05 cycles per single
    * - 60 singles of one block, heads shown late at random
-     - 2.3 cycles per single
-     - 2.5 cycles per single
+     - 2.8 cycles per single
+     - 2.7 cycles per single
 
 One block alone is limited by its slot, which is refilled every other cycle
-when ``kgl_admit`` shows the next head in the cycle after a pop.
+when ``kgl_admit`` shows the next head in the cycle after it sees the pop.
+That is far above the rate of any one block, whose hits are at least 24
+instants (96 cycles) apart.
 
 What the merge expects of kgl_admit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -56,7 +56,9 @@ module kgl_admit_buffer
   logic [NUM_BLOCKS-1:0][INDEX_W-1:0] chain_last_q;
 
   // Links of the block lists and of the free list
-  logic [INDEX_W-1:0] next_q[MERGE_DEPTH];
+  // They are read and written at two places per cycle, so they stay flops,
+  // and the array is packed to keep synthesis from inferring a memory.
+  logic [MERGE_DEPTH-1:0][INDEX_W-1:0] next_q;
 
   // Free entries: never used ones counted up from 0, then the free list
   logic [COUNT_W-1:0] fresh_q;

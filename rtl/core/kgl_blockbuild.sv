@@ -78,6 +78,7 @@ module kgl_blockbuild
   logic [BLOCK_W-1:0] block_s1;
   logic bypass_s1;
   logic [COARSE_OFFSET_W-1:0] coarse_s1;
+  kgl_time_t coarse_time_s1;
   context_t [LAST_STAGE:2] context_q;
 
   logic anger_build_valid_s13;
@@ -170,10 +171,12 @@ module kgl_blockbuild
   end
 
   // s2 coarse offset
+  assign coarse_time_s1 = {{(TIME_W - COARSE_OFFSET_W) {coarse_s1[COARSE_OFFSET_W-1]}}, coarse_s1};
+
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       context_q[2].block <= block_s1;
-      context_q[2].time_stamp <= hit_s1.time_stamp + TIME_W'($signed(coarse_s1));
+      context_q[2].time_stamp <= hit_s1.time_stamp + coarse_time_s1;
       context_q[2].flags <= hit_s1.flags;
       context_q[2].bypass <= bypass_s1;
     end
@@ -185,8 +188,10 @@ module kgl_blockbuild
       if (valid_q[stage-1]) begin
         context_q[stage] <= context_q[stage-1];
         if (stage == int'(CALIBRATION_STAGE) + 1) begin
-          context_q[stage].time_stamp <= context_q[stage-1].time_stamp +
-              TIME_W'(tables_build_fine_s17);
+          context_q[stage].time_stamp <= context_q[stage-1].time_stamp + {
+            {(TIME_W - FINE_OFFSET_W) {tables_build_fine_s17[FINE_OFFSET_W-1]}},
+            tables_build_fine_s17
+          };
         end
       end
     end

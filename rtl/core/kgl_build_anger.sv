@@ -71,7 +71,7 @@ module kgl_build_anger
   // Clamp 32 + offset to 0..63
   function automatic logic [POSITION_W-1:0] position_of(input logic signed [OFFSET_W-1:0] offset);
     logic signed [OFFSET_W:0] position;
-    position = (OFFSET_W + 1)'(offset) + (OFFSET_W + 1)'(32);
+    position = {offset[OFFSET_W-1], offset} + (OFFSET_W + 1)'(32);
     if (position[OFFSET_W]) begin
       return '0;
     end else if (position > (OFFSET_W + 1)'(63)) begin
@@ -82,6 +82,8 @@ module kgl_build_anger
   endfunction
 
   logic [LAST_STAGE:2] valid_q;
+
+  logic [CHANNELS-1:0][PAIR_W-1:0] energy_wide_s1;
 
   logic signed [PAIR_W-1:0] pair01_s2;
   logic signed [PAIR_W-1:0] pair23_s2;
@@ -176,37 +178,33 @@ module kgl_build_anger
   end
 
   // s2 pair sums
+  // Sign extension is written out as bit replication. Verilator 5.052
+  // zero-extends a cast of $signed() on an element of this signed 2-D array
+  // once $bits(kgl_hit_t) appears anywhere in the design, which made every
+  // hit with a negative channel an invalid sum.
+  always_comb begin
+    for (int channel = 0; channel < int'(CHANNELS); channel++) begin
+      energy_wide_s1[channel] = {
+        intake_anger_energy_s1[channel][ENERGY_CH_W-1], intake_anger_energy_s1[channel]
+      };
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (intake_anger_valid_s1) begin
-      pair01_s2 <= PAIR_W'($signed(
-          intake_anger_energy_s1[0]
-      )) + PAIR_W'($signed(
-          intake_anger_energy_s1[1]
-      ));
-      pair23_s2 <= PAIR_W'($signed(
-          intake_anger_energy_s1[2]
-      )) + PAIR_W'($signed(
-          intake_anger_energy_s1[3]
-      ));
-      pair13_s2 <= PAIR_W'($signed(
-          intake_anger_energy_s1[1]
-      )) + PAIR_W'($signed(
-          intake_anger_energy_s1[3]
-      ));
-      pair02_s2 <= PAIR_W'($signed(
-          intake_anger_energy_s1[0]
-      )) + PAIR_W'($signed(
-          intake_anger_energy_s1[2]
-      ));
+      pair01_s2 <= energy_wide_s1[0] + energy_wide_s1[1];
+      pair23_s2 <= energy_wide_s1[2] + energy_wide_s1[3];
+      pair13_s2 <= energy_wide_s1[1] + energy_wide_s1[3];
+      pair02_s2 <= energy_wide_s1[0] + energy_wide_s1[2];
     end
   end
 
   // s3 sum and numerators
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      sum_s3         <= SUM_W'(pair01_s2) + SUM_W'(pair23_s2);
-      numerator_x_s3 <= SUM_W'(pair13_s2) - SUM_W'(pair02_s2);
-      numerator_y_s3 <= SUM_W'(pair23_s2) - SUM_W'(pair01_s2);
+      sum_s3 <= {pair01_s2[PAIR_W-1], pair01_s2} + {pair23_s2[PAIR_W-1], pair23_s2};
+      numerator_x_s3 <= {pair13_s2[PAIR_W-1], pair13_s2} - {pair02_s2[PAIR_W-1], pair02_s2};
+      numerator_y_s3 <= {pair23_s2[PAIR_W-1], pair23_s2} - {pair01_s2[PAIR_W-1], pair01_s2};
     end
   end
 
@@ -232,8 +230,12 @@ module kgl_build_anger
 
   // s5 normalisation, (v << 15) >> p covers both shift directions
   assign mantissa_next    = RECIP_W'((WIDE_W'(sum_s4) << NORM_SHIFT) >> lead_s4);
-  assign numerator_x_wide = (WIDE_W'(numerator_x_s4) <<< NORM_SHIFT) >>> lead_s4;
-  assign numerator_y_wide = (WIDE_W'(numerator_y_s4) <<< NORM_SHIFT) >>> lead_s4;
+  assign numerator_x_wide = $signed(
+      {{(WIDE_W - SUM_W) {numerator_x_s4[SUM_W-1]}}, numerator_x_s4} << NORM_SHIFT
+  ) >>> lead_s4;
+  assign numerator_y_wide = $signed(
+      {{(WIDE_W - SUM_W) {numerator_y_s4[SUM_W-1]}}, numerator_y_s4} << NORM_SHIFT
+  ) >>> lead_s4;
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin

@@ -48,10 +48,9 @@ module kgl_coinc_best
     end
   endfunction
 
-  candidate_t              leaf    [ENTRIES];
-  candidate_t              stage_q [ STAGES] [ENTRIES];
-  logic       [STAGES-1:0] valid_q;
-  logic       [ TAG_W-1:0] tag_q   [ STAGES];
+  candidate_t [ENTRIES-1:0]            leaf;
+  logic       [ STAGES-1:0]            valid_q;
+  logic       [ STAGES-1:0][TAG_W-1:0] tag_q;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_leaf
     assign leaf[entry].found  = in_mask[entry];
@@ -61,23 +60,24 @@ module kgl_coinc_best
   end
 
   // Tree levels
-  // Each stage reduces up to two levels of its own slice of the array, so
-  // the arrays keep their full size and the upper part is never used.
+  // Each stage reduces up to two levels and registers the survivors in its
+  // own packed array, so synthesis keeps them as flops.
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     localparam int unsigned IN_COUNT = ENTRIES >> (2 * stage);
     localparam int unsigned MID_COUNT = (IN_COUNT > 1) ? IN_COUNT / 2 : 1;
     localparam int unsigned OUT_COUNT = (MID_COUNT > 1) ? MID_COUNT / 2 : 1;
     localparam bit TWO_LEVELS = (2 * stage + 2) <= LEVELS;
 
-    candidate_t source[ IN_COUNT];
-    candidate_t middle[MID_COUNT];
-    candidate_t result[OUT_COUNT];
+    candidate_t                 source   [ IN_COUNT];
+    candidate_t                 middle   [MID_COUNT];
+    candidate_t                 result   [OUT_COUNT];
+    candidate_t [OUT_COUNT-1:0] result_q;
 
     for (genvar entry = 0; entry < IN_COUNT; entry++) begin : g_source
       if (stage == 0) begin : g_leaf_source
         assign source[entry] = leaf[entry];
       end else begin : g_stage_source
-        assign source[entry] = stage_q[stage-1][entry];
+        assign source[entry] = g_stage[stage-1].result_q[entry];
       end
     end
 
@@ -95,7 +95,7 @@ module kgl_coinc_best
 
     always_ff @(posedge clk) begin
       for (int entry = 0; entry < int'(OUT_COUNT); entry++) begin
-        stage_q[stage][entry] <= result[entry];
+        result_q[entry] <= result[entry];
       end
     end
 
@@ -125,8 +125,8 @@ module kgl_coinc_best
 
   assign out_valid  = valid_q[STAGES-1];
   assign out_tag    = tag_q[STAGES-1];
-  assign out_found  = stage_q[STAGES-1][0].found;
-  assign out_index  = stage_q[STAGES-1][0].index;
-  assign out_energy = stage_q[STAGES-1][0].energy;
+  assign out_found  = g_stage[STAGES-1].result_q[0].found;
+  assign out_index  = g_stage[STAGES-1].result_q[0].index;
+  assign out_energy = g_stage[STAGES-1].result_q[0].energy;
 
 endmodule

@@ -84,20 +84,22 @@ module kgl_coinc_window
   assign skid_kind = DELAYED ? skid_item.copy : 1'b0;
 
   // Window array
-  logic        [ ENTRIES-1:0]               alive_q;
-  kgl_single_t                              entry_single_q       [ENTRIES];
-  kgl_time_t                                entry_time           [ENTRIES];
-  logic        [ ENTRIES-1:0]               entry_copy_q;
-  logic        [ ENTRIES-1:0]               entry_wrap_q;
-  logic        [ ENTRIES-1:0]               earlier_mask_q       [ENTRIES];
-  partners_t                                earlier_count_q      [ENTRIES];
-  partners_t                                later_count_q        [ENTRIES];
-  logic        [ ENTRIES-1:0]               best_earlier_valid_q;
-  logic        [ INDEX_W-1:0]               best_earlier_index_q [ENTRIES];
-  logic        [ENERGY_W-1:0]               best_earlier_energy_q[ENTRIES];
-  logic        [ ENTRIES-1:0]               best_later_valid_q;
-  logic        [ INDEX_W-1:0]               best_later_index_q   [ENTRIES];
-  logic        [ENERGY_W-1:0]               best_later_energy_q  [ENTRIES];
+  // Every array here is packed, because the entries are compared in parallel
+  // and synthesis must see flops rather than infer a memory.
+  logic        [ENTRIES-1:0]               alive_q;
+  kgl_single_t [ENTRIES-1:0]               entry_single_q;
+  kgl_time_t   [ENTRIES-1:0]               entry_time;
+  logic        [ENTRIES-1:0]               entry_copy_q;
+  logic        [ENTRIES-1:0]               entry_wrap_q;
+  logic        [ENTRIES-1:0][ ENTRIES-1:0] earlier_mask_q;
+  partners_t   [ENTRIES-1:0]               earlier_count_q;
+  partners_t   [ENTRIES-1:0]               later_count_q;
+  logic        [ENTRIES-1:0]               best_earlier_valid_q;
+  logic        [ENTRIES-1:0][ INDEX_W-1:0] best_earlier_index_q;
+  logic        [ENTRIES-1:0][ENERGY_W-1:0] best_earlier_energy_q;
+  logic        [ENTRIES-1:0]               best_later_valid_q;
+  logic        [ENTRIES-1:0][ INDEX_W-1:0] best_later_index_q;
+  logic        [ENTRIES-1:0][ENERGY_W-1:0] best_later_energy_q;
   logic        [ ENTRIES-1:0][ENERGY_W-1:0] entry_energy;
   logic        [ ENTRIES-1:0][   SEQ_W-1:0] entry_seq;
 
@@ -110,9 +112,9 @@ module kgl_coinc_window
   logic                                     ring_full;
 
   // Last entry of each block and kind, for the overflow rule
-  kgl_time_t                                last_time_q          [  KINDS] [NUM_BLOCKS];
-  logic                                     last_valid_q         [  KINDS] [NUM_BLOCKS];
-  logic        [ INDEX_W-1:0]               last_index_q         [  KINDS] [NUM_BLOCKS];
+  kgl_time_t   [KINDS-1:0][NUM_BLOCKS-1:0]               last_time_q;
+  logic        [KINDS-1:0][NUM_BLOCKS-1:0]               last_valid_q;
+  logic        [KINDS-1:0][NUM_BLOCKS-1:0][INDEX_W-1:0] last_index_q;
 
   kgl_time_t                                skid_last_time;
 
