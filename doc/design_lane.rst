@@ -52,7 +52,11 @@ both operands of a signed product are extended to the product width before
 the multiply. We do not rely on context width or on the signedness rules of an
 expression, because a part select, a concatenation and an element of a packed
 array are unsigned even where the whole is declared signed, and one unsigned
-operand makes the whole expression unsigned.
+operand makes the whole expression unsigned. With both operands already at
+the product width, a signed and an unsigned multiply give the same bits, so
+the result does not depend on how a tool extends them. The gain product at
+16-bit samples failed at the top level in the earlier form
+(``s * $signed({1'b0, gain[7:0]})`` into a wider result).
 
 .. list-table::
    :header-rows: 1

@@ -851,8 +851,8 @@ package kgl_lane_tb_pkg;
     function void model_instant_state(int post);
       int shown;
       int first_sample = cycle - (CHANNELS - 1);
-      bit ends = model_post_previous == int'(BLOCK_BUSY) &&
-          model_instant == model_open + kgl_dpi_heff(model, LANE);
+      int heff = kgl_dpi_heff(model, LANE);
+      bit ends = model_post_previous == int'(BLOCK_BUSY) && model_instant == model_open + heff;
       if (model_post_previous < 0) shown = post;
       else if (post == int'(BLOCK_DRAIN) && model_post_previous != int'(BLOCK_DRAIN)) begin
         shown = post;
@@ -1104,9 +1104,11 @@ package kgl_lane_tb_pkg;
     task automatic wait_idle();
       int idle_cycles = 0;
       int pending;
+      int state;
       for (int waited = 0; waited < SETTLE_LIMIT_CYCLES; waited++) begin
         void'(kgl_dpi_apb_read(model, REG_COMMIT, pending));
-        if (kgl_dpi_state(model, LANE) == int'(BLOCK_IDLE) && !commit_pending && pending == 0 &&
+        state = kgl_dpi_state(model, LANE);
+        if (state == int'(BLOCK_IDLE) && !commit_pending && pending == 0 &&
             bus.lane_ctrl_state == BLOCK_IDLE) begin
           idle_cycles++;
           if (idle_cycles == 2) return;

@@ -538,6 +538,7 @@ module tb_kgl_lane #(
     string options[$];
     lane_settings settings;
     lane_settings change;
+    string state;
     options = '{"rate=0", $sformatf("skew.0=%0d", skew)};
     env.begin_case($sformatf("commit_skew_%0d", skew), SEED_PAIRS, "iso_sweep", options);
     settings = env.base_settings();
@@ -552,10 +553,9 @@ module tb_kgl_lane #(
         env.run_until(int'(env.origin) + 2 * PAIR_RESOLUTION + round);
         env.commit(round == 0 ? change : settings);
         env.run_cycles(COMMIT_SINGLE_WAIT);
-        if (env.commit_pending) begin
-          env.error($sformatf("a commit offered from its slot is not taken while %s",
-                              (busy != 0) ? "busy" : "idle"));
-        end
+        state = (busy != 0) ? "busy" : "idle";
+        if (env.commit_pending)
+          env.error({"a commit offered from its slot is not taken while ", state});
         env.wait_idle();
       end
     end
@@ -599,7 +599,7 @@ module tb_kgl_lane #(
       env.commit(delay % 2 == 0 ? settings : change);
       while (env.commit_pending) env.step();
       env.tag_faults.push_back('{cycle: env.stimulus_cycle + delay, wrong_tag: 1'b0,
-                                 quiet_cycles: LOCK_GAP_CYCLES});
+                               quiet_cycles: LOCK_GAP_CYCLES});
       env.wait_idle();
     end
     env.set_origin();
@@ -661,6 +661,7 @@ module tb_kgl_lane #(
     int outcomes = 0;
     int two[RATIOS][PAIR_RESOLUTION+1];
     int smallest;
+    string resolved;
     foreach (two[ratio, spacing]) two[ratio][spacing] = 0;
     env.begin_case("pair_spacing", SEED_PAIRS, "iso_sweep", options);
     settings = env.base_settings();
@@ -692,13 +693,17 @@ module tb_kgl_lane #(
 
     for (int ratio = 0; ratio < RATIOS; ratio++) begin
       smallest = PAIR_RESOLUTION + 1;
+      resolved = "";
       for (int spacing = PAIR_RESOLUTION; spacing >= CLOSEST_PAIR; spacing--) begin
         if (two[ratio][spacing] != PAIR_PHASES) break;
         smallest = spacing;
       end
-      $display("%-36s %14s %14s  figure", $sformatf("pairs resolved from, %s (instants)",
-                                                     PAIR_RATIO[ratio]),
-               (smallest > PAIR_RESOLUTION) ? "none" : $sformatf("%0d", smallest), "-");
+      for (int spacing = CLOSEST_PAIR; spacing <= PAIR_RESOLUTION; spacing++) begin
+        resolved = {resolved, $sformatf(" %0d:%0d/%0d", spacing, two[ratio][spacing], PAIR_PHASES)};
+      end
+      $display("%-36s %14s %14s  figure (pairs with two arrivals at each spacing:%s)",
+               $sformatf("pairs resolved from, %s (instants)", PAIR_RATIO[ratio]),
+               (smallest > PAIR_RESOLUTION) ? "none" : $sformatf("%0d", smallest), "-", resolved);
     end
   endtask
 
@@ -730,6 +735,7 @@ module tb_kgl_lane #(
     string options[$] = '{"rate=0"};
     lane_settings settings;
     int pairs = 0;
+    int timed;
     env.begin_case($sformatf("pileup_cft_delay_%0d", delay), SEED_PILEUP, "iso_sweep", options);
     settings = env.base_settings();
     settings.cft(delay, DEFAULT_FRACTION, SAMPLE_WIDTH);
@@ -745,8 +751,8 @@ module tb_kgl_lane #(
     end
     env.run_until(int'(env.origin) + pairs * PAIR_SPACING);
     env.finish_case();
-    env.expect_model("hits plus no-time drops", env.model_hits_total + env.model_count(
-                     COUNT_NO_TIME), pairs);
+    timed = env.model_hits_total + env.model_count(COUNT_NO_TIME);
+    env.expect_model("hits plus no-time drops", timed, pairs);
     if (delay == PAIR_RESOLUTION) begin
       env.expect_model("second edge seen", int'(env.model_count(COUNT_PILEUP) > 0), 1);
     end
