@@ -162,10 +162,11 @@ Tests
    * - ``kgl_top_snapshot``
      - 16, 14, 128
      - Snapshots of every block compared with the model, with PRE from 0,
-       POST beyond the hold-off, prescale 0 to 3, a clamped ``PRE + POST``
-       and one block with snapshots off, while blocks 2 and 3 get a second
-       pulse inside the CFT delay (d = 8). Then target 3 with two weight
-       sets, where no single may be lost behind the snapshot traffic.
+       POST beyond the hold-off, prescale 0 to 3, a clamped ``PRE + POST``,
+       one-word snapshots that reach the limit of 16 waiting during link
+       stalls, and one block with snapshots off, while blocks 2 and 3 get a
+       second pulse inside the CFT delay (d = 8). Then target 3 with two
+       weight sets, where no single may be lost behind the snapshot traffic.
      -
    * - ``kgl_top_isolation``
      - 16, 14, 128
@@ -178,7 +179,10 @@ Tests
      - A commit of new hold-off and baseline settings on block 5 while its
        singles wait in the buffer and the delay line, against a run that
        writes the same shadows without the commit. The other blocks must be
-       identical in both runs, and block 5 must meet the identity.
+       identical in both runs, and block 5 must meet the identity. The 48-bit
+       count wraps during the traffic, with pairs placed one instant apart
+       around it, and the run must report a prompt and a delayed record
+       whose two times lie on both sides of the wrap.
      -
 
 The build column gives ``NUM_BLOCKS``, ``SAMPLE_WIDTH`` and ``MERGE_DEPTH``.
@@ -257,6 +261,11 @@ change, and the lane must show it in exactly that cycle.
    * - ``kgl_lane_w12``, ``kgl_lane_w16``
      - 1
      - The random case with 12 and 16-bit samples.
+   * - ``kgl_lane_commit_error``
+     - 1
+     - A tag error in the cycles after a commit is acknowledged, and one
+       while a busy block waits to drain. It fails, because the
+       specification does not yet say which steps such a drain covers.
 
 These directed cases cover the arrival rule, the hit flags and pile-up:
 
@@ -328,7 +337,7 @@ Cover points
    * - sync accepted, ignored in a run, ignored with singles in flight
      - ``kgl_top_time``
    * - 48-bit wrap inside a coincidence window
-     - ``kgl_top_time``
+     - ``kgl_top_time``, ``kgl_top_reconfig``
    * - equal times from two blocks
      - ``kgl_top_time``
    * - each policy with candidates killed

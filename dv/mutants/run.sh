@@ -70,9 +70,9 @@ unexpected=0
 survivor_names=""
 for id in $survivors; do
   if [[ "$known" == *" $id "* ]]; then
-    survivor_names+=" $id (known)"
+    survivor_names+=", $id known"
   else
-    survivor_names+=" $id"
+    survivor_names+=", $id"
     unexpected=$((unexpected + 1))
   fi
 done
@@ -83,7 +83,7 @@ for reason in "test not passing yet" "line gone" "build error" "time-out" "no lo
   [ -z "$ids" ] || reasons+="; $reason: $ids"
 done
 line="mutants: $killed killed, $survived survived"
-[ -z "$survivor_names" ] || line+=" ($(echo $survivor_names))"
+[ -z "$survivor_names" ] || line+=" (${survivor_names#, })"
 line+=", $not_run not run"
 [ -z "$reasons" ] || line+=" (${reasons#; })"
 echo "$line"

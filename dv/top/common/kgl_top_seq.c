@@ -37,6 +37,7 @@ struct block_knobs {
     int bypass;
     int holdoff;
     int pair_map;
+    int token;
 };
 
 struct knobs {
@@ -121,6 +122,7 @@ static void default_knobs(void)
         knob.block[b].bypass = 1;
         knob.block[b].holdoff = (int)KGL_BLK_HOLDOFF_RESET;
         knob.block[b].pair_map = -1;
+        knob.block[b].token = -1;
     }
     knobs_ready = 1;
 }
@@ -501,7 +503,9 @@ static void seq_blocks(void)
         write_reg(kgl_block_reg(b, KGL_BLK_HOLDOFF), (uint32_t)block->holdoff);
         write_reg(kgl_block_reg(b, KGL_BLK_BASELINE), (uint32_t)k->baseline_log);
         write_reg(kgl_block_reg(b, KGL_BLK_ARRIVAL_THRESH), scaled(k->arrival_threshold));
-        if (k->token != 0)
+        if (block->token >= 0)
+            write_reg(kgl_block_reg(b, KGL_BLK_TOKEN), (uint32_t)block->token);
+        else if (k->token != 0)
             write_reg(kgl_block_reg(b, KGL_BLK_TOKEN), (uint32_t)k->token);
         if (k->buffer >= 0)
             write_reg(kgl_block_reg(b, KGL_BLK_BUFFER), (uint32_t)k->buffer);
@@ -747,6 +751,8 @@ int kgl_seq_set_block(int block, const char *key, int value)
         b->holdoff = value;
     else if (strcmp(key, "pair_map") == 0)
         b->pair_map = value;
+    else if (strcmp(key, "token") == 0)
+        b->token = value;
     else
         return -1;
     return 0;

@@ -9,6 +9,10 @@ module tb_kgl_top_chain #(
 
   localparam int LAST = NUM_BLOCKS - 1;
   localparam int DISABLED_RESIDUE = 5;
+
+  // Depth 2 and about 0.6 tokens per sweep pulse, so the last block loses
+  // some singles to admission
+  localparam int LAST_BLOCK_TOKEN = (2 << 16) | 100;
   localparam int SETTLE_CYCLES = 4000;
   localparam int SWEEP_INSTANTS = 15_200;
   localparam longint unsigned CYCLE_LIMIT = 400_000;
@@ -37,6 +41,7 @@ module tb_kgl_top_chain #(
     void'(kgl_seq_set("bypass", 0));
     void'(kgl_seq_set("disabled_crystal", DISABLED_RESIDUE));
     void'(kgl_seq_set("frame_period", 2048));
+    void'(kgl_seq_set_block(LAST, "token", LAST_BLOCK_TOKEN));
     u_bench.run_sequence("tables");
     u_bench.run_sequence("table_spot_check");
     u_bench.run_sequence("coinc");
@@ -53,6 +58,9 @@ module tb_kgl_top_chain #(
     u_bench.drain_and_check();
     u_bench.reconcile_singles(chain_mask);
     u_bench.check_identity(1'b0);
+    if (u_bench.counter_of(LAST, "admission_drop") == 0) begin
+      u_bench.error($sformatf("block %0d lost no single to admission", LAST));
+    end
     u_bench.finish(TEST_NAME);
   end
 

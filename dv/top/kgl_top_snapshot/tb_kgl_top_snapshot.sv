@@ -9,6 +9,9 @@ module tb_kgl_top_snapshot;
   localparam int CONTENT_FRAME_INSTANTS = 2500;
   localparam int SNAPSHOT_OFF_BLOCK = 15;
   localparam int CLAMPED_BLOCK = 14;
+  localparam int SHORT_BLOCK = 12;
+  localparam longint unsigned CONTENT_STALL_PERIOD = 30_000;
+  localparam longint unsigned CONTENT_STALL_LENGTH = 15_000;
   localparam int PILEUP_A = 2;
   localparam int PILEUP_B = 3;
   localparam int LONG_CFT_DELAY = 8;
@@ -98,7 +101,9 @@ module tb_kgl_top_snapshot;
   endfunction
 
   // Snapshot settings differ per block: PRE from 0, POST past the hold-off,
-  // prescale 0 to 3, one block clamped and one with snapshots off.
+  // prescale 0 to 3, one block clamped and one with snapshots off. Block 12
+  // takes one-word snapshots at a high rate, so during a link stall it reaches
+  // the limit of 16 waiting snapshots before its packet buffer is full.
   task automatic content_run();
     void'(kgl_seq_set("run_snapshot", 1));
     void'(kgl_seq_set("snapshot", 1));
@@ -112,23 +117,26 @@ module tb_kgl_top_snapshot;
       pre = (5 * b) % 13;
       post = 32 - pre - 4 * (b % 4);
       snapshot_value = b == CLAMPED_BLOCK ? snapshot_setting(20, 30, 1) :
-          snapshot_setting(pre, post, b % 4);
+          b == SHORT_BLOCK ? snapshot_setting(0, 1, 0) : snapshot_setting(pre, post, b % 4);
       u_bench.write_register(block_register(b, SNAPSHOT_OFFSET), snapshot_value, 0);
       weight[b] = b % 8 + 1;
     end
     write_weights();
     u_bench.run_sequence("blocks");
     u_bench.wait_cycles(SETTLE_CYCLES);
-    u_bench.link.set_profile(LINK_10G);
+    u_bench.link.stall_period = CONTENT_STALL_PERIOD;
+    u_bench.link.stall_length = CONTENT_STALL_LENGTH;
+    u_bench.link.set_profile(LINK_STALL);
     u_bench.run_sequence("run");
 
     // Blocks 2 and 3 get a second pulse 2 to 7 instants after most arrivals, inside d = 8
     u_bench.start_traffic("b2b_pairs", $sformatf(
-                          "pair_time=-1:1;follow.%0d=0.6;follow.%0d=0.6;follow_gap=2:7;resolution.%0d=1;resolution.%0d=1",
+                          "pair_time=-1:1;follow.%0d=0.6;follow.%0d=0.6;follow_gap=2:7;resolution.%0d=1;resolution.%0d=1;rate.%0d=1.5e6",
                           PILEUP_A,
                           PILEUP_B,
                           PILEUP_A,
-                          PILEUP_B
+                          PILEUP_B,
+                          SHORT_BLOCK
                           ), seed);
     u_log.start(0);
     u_bench.run_instants(CONTENT_INSTANTS);
@@ -142,12 +150,20 @@ module tb_kgl_top_snapshot;
       $display("snapshots: block %2d delivered %0d, SNAPSHOT_DROP %0d, pile-up %0d", b,
                u_log.snapshots[b], u_bench.counter_of(b, "snapshot_drop"), u_bench.counter_of(
                b, "pileup"));
+      $display("  accepted %0d (model %0d), buffer full %0d (model %0d), list drops %0d, listed %0d, exact %0d",
+               u_bench.counter_of(b, "accepted"), u_bench.model_counter_of(b, "accepted"),
+               u_bench.counter_of(b, "buffer_full_drop"), u_bench.model_counter_of(
+               b, "buffer_full_drop"), u_bench.counter_of(b, "singles_list_drop"),
+               u_bench.singles_delivered[b], kgl_dpi_block_exact(u_bench.model, b));
       if (b == SNAPSHOT_OFF_BLOCK && u_log.snapshots[b] != 0) begin
         u_bench.error($sformatf("block %0d sent snapshots with BLK_CTRL.SNAPSHOT clear", b));
       end
       if (b != SNAPSHOT_OFF_BLOCK && u_log.snapshots[b] == 0) begin
         u_bench.error($sformatf("block %0d sent no snapshot", b));
       end
+    end
+    if (u_bench.counter_of(SHORT_BLOCK, "snapshot_drop") == 0) begin
+      u_bench.error($sformatf("block %0d dropped no snapshot during the link stall", SHORT_BLOCK));
     end
   endtask
 
