@@ -228,7 +228,9 @@ is the rule of the specification: the commit is offered from the cycle after
 the starting step, the lane takes it at once, and the apply comes 128 cycles
 after that step. ``ctrl_lane_time_step`` is high in the cycle in which the
 count takes a new value, one cycle after the step itself, so the lane predicts
-each step from the phase of the previous strobe. After this apply the clear meets the sample
+each step from the phase of the previous strobe. An accepted sync restarts the
+phase, and the drain counts it as a step only when it lands in phase 3, where
+the lane had predicted one anyway. After this apply the clear meets the sample
 that was on the port in the apply cycle. A lane enabled by the commit
 therefore locks on the first valid tag-0 sample from the apply cycle on, and
 the controller must show the new settings in the cycle after the apply, when
@@ -340,6 +342,9 @@ channel 0 is on ``lane_sample``.
      - none
      - 19 cycles after the sample that broke the lock, or that met the
        clear, was on ``lane_sample``
+   * - to drain, lock lost with a commit taken
+     - none
+     - 19 cycles after the sample that broke the lock was on ``lane_sample``
    * - to drain by the time base
      - none
      - 18 cycles after the count takes the first value of the drain

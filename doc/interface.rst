@@ -1122,6 +1122,10 @@ which the write completes, or the first step after that cycle when
 ``CTRL.RUN`` is clear or ``FRAME_PERIOD`` is 0. Below, ``S`` is the cycle of
 that step, in which the count takes its new value ``k``.
 
+A commit reads as pending in ``COMMIT``, ``STATUS`` bit 1 and ``BLK_STATUS``
+bit 8 from the cycle after the write until the apply of that block, drain
+included.
+
 A locked block takes the commit at instant ``n``, the first of its instants
 whose channel-3 sample is received in cycle ``S + 3`` or later (so in one of
 the cycles ``S + 3`` to ``S + 6``). The commit reaches the lane while it is at
@@ -1141,8 +1145,24 @@ the commit enables can lock on a tag-0 sample of that very cycle. For example,
 a commit written while ``CTRL.RUN`` is clear and the count is 100 starts at the
 step to 101 and applies at the step to 133.
 
-A commit to a disabled block, or one that disables the block, is applied the
-same way. Drain is longer than the time a hit needs to leave the lane and the
+A step here is a cycle with phase 0 whose previous cycle had phase 3. A sync
+accepted in phase 3 therefore gives a step, with the count loaded instead of
+incremented, and a sync accepted in phase 0, 1 or 2 gives none. When a sync is
+accepted during a drain by the time base, the drain still counts 32 steps and
+the apply happens in the cycle of the 32nd, which is then no longer ``S + 128``.
+An accepted sync never starts a commit, even in phase 3.
+
+A locked block that loses its lock after the commit reached it (at instant
+``n - 5``) and before its drain began still takes the commit and drains by the
+time base. That includes a busy block that was to drain after its hit, and a
+tag error inside instant ``a + Heff``. The drain covers the 32 steps after the
+later of two cycles: the cycle in which the sample that broke the lock was
+received, and ``t0(n) + 3``, where ``t0(n)`` is the cycle in which channel 0
+of instant ``n`` is due. The apply happens in the cycle of the 32nd step, and
+dead time counts each of the 32 steps while ``CTRL.RUN`` is set. An open hit
+is abandoned as a drain loss, as for any tag error.
+
+A commit that disables a block drains and applies like any other. Drain is longer than the time a hit needs to leave the lane and the
 block builder, and a tag error during drain does not shorten it. At the apply
 the shadow copy becomes active, the block's filter state, history, baseline,
 stuck detection and token bucket are cleared, and the block enters settle.
