@@ -292,13 +292,17 @@ struct kgl_block {
     int mode;
     struct kgl_open_hit hit;
     int pending;
+    int commit_taken;
     int boundary;
+    int phase_seen;
+    uint64_t count_seen;
     int start_armed;
     int start_again;
     int start_delay;
     int state_history[KGL_STATE_HISTORY];
     int drain_after_hit;
     int drain_count;
+    int drain_hold;
 
     /* baseline windows */
     int window_position;

@@ -87,6 +87,7 @@ void kgl_lane_clear(struct kgl_model *model, int b)
     block->start_armed = 0;
     block->start_again = 0;
     block->start_delay = 0;
+    block->drain_hold = 0;
     for (index = 0; index < KGL_STATE_HISTORY; index++)
         block->state_history[index] = KGL_MODE_DRAIN;
     block->has_arrival = 0;
@@ -110,6 +111,7 @@ void kgl_lane_apply(struct kgl_model *model, int b)
     int holdoff;
 
     *active = block->shadow;
+    block->commit_taken = 0;
 
     /* clamp the window fields */
     active->m1 = clamp_int(active->m1, 2, 32);
@@ -399,6 +401,7 @@ static void commit_decide(struct kgl_block *block)
     }
     block->start_again = 0;
     block->pending = 0;
+    block->commit_taken = 1;
     if (block->mode == KGL_MODE_IDLE)
         start_drain(block);
     else if (block->mode == KGL_MODE_BUSY)
@@ -578,8 +581,8 @@ static void lane_instant(struct kgl_model *model, int b)
 
 /* Lane input of one cycle */
 
-/* Phase 0 is the cycle of a time base step. A locked lane decides a started
- * commit a few cycles later, any other lane drains over the next 32 steps. */
+/* A locked lane decides a started commit a few cycles later, any other lane
+ * drains over the next 32 steps */
 static void step_start(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
@@ -595,6 +598,7 @@ static void step_start(struct kgl_model *model, int b)
         }
     } else if (block->mode == KGL_MODE_IDLE) {
         block->pending = 0;
+        block->commit_taken = 1;
         start_drain(block);
     }
 }
@@ -609,23 +613,48 @@ static void lock_lane(struct kgl_model *model, int b)
         block->mode = KGL_MODE_FILL;
 }
 
+/* A started commit that is still waiting for its deciding instant n is taken
+ * when the state of n - 5 allows it, and then drains by the time base over the
+ * steps after channel 3 of n was due. Returns the cycles until then, or -1. */
+static int waiting_commit(const struct kgl_block *block)
+{
+    int ahead = 3 - block->expected_tag;
+    uint64_t decide = block->instant;
+    int earlier;
+
+    if (!block->start_armed)
+        return -1;
+    if (ahead < block->start_delay) {
+        ahead += 4;
+        decide++;
+    }
+    earlier = block->state_history[(decide - 5) & (KGL_STATE_HISTORY - 1)];
+    if (earlier != KGL_MODE_IDLE && earlier != KGL_MODE_BUSY)
+        return -1;
+    return ahead;
+}
+
 static void lose_lock(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
+    int hold = waiting_commit(block);
 
     block->counter[KGL_COUNT_TAG_ERRORS]++;
     block->locked = 0;
     block->start_armed = 0;
     block->start_again = 0;
     drop_snapshots(model, b);
-    if (block->mode == KGL_MODE_BUSY) {
+    if (block->mode == KGL_MODE_BUSY)
         block->counter[KGL_COUNT_DRAIN_LOSS]++;
-        if (block->drain_after_hit) {
-            block->drain_after_hit = 0;
-            start_drain(block);
-        } else {
-            block->mode = KGL_MODE_IDLE;
-        }
+    if (hold >= 0) {
+        block->pending = 0;
+        block->commit_taken = 1;
+        block->drain_after_hit = 0;
+        start_drain(block);
+        block->drain_hold = hold;
+    } else if (block->mode == KGL_MODE_BUSY && block->drain_after_hit) {
+        block->drain_after_hit = 0;
+        start_drain(block);
     } else if (block->mode != KGL_MODE_DRAIN) {
         block->mode = KGL_MODE_IDLE;
     }
@@ -636,8 +665,15 @@ void kgl_lane_cycle(struct kgl_model *model, int b)
     struct kgl_block *block = &model->block[b];
     const struct kgl_model_lane_input *input = &model->lane[b];
     int sample = input->sample & ((1 << model->sample_width) - 1);
+    int step = model->phase == 0 && block->phase_seen == 3;
+    int loaded = model->count != ((block->count_seen + 1) & KGL_MODEL_COUNT_MASK);
 
-    if (model->phase == 0)
+    /* An accepted sync gives a step only in phase 3 and never starts a commit */
+    if (block->drain_hold > 0)
+        block->drain_hold--;
+    block->phase_seen = model->phase;
+    block->count_seen = model->count;
+    if (step && !loaded)
         step_start(model, b);
     if (!block->active.enable)
         return;
@@ -664,12 +700,13 @@ void kgl_lane_cycle(struct kgl_model *model, int b)
         block->start_delay--;
 }
 
-/* Time base step of a block whose lane is disabled or not locked */
+/* Time base step of a block whose lane is disabled or not locked. A sync
+ * accepted in phase 0, 1 or 2 also comes here but is no step. */
 void kgl_lane_tick(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
 
-    if (block->mode != KGL_MODE_DRAIN)
+    if (block->mode != KGL_MODE_DRAIN || block->phase_seen != 3 || block->drain_hold > 0)
         return;
     if (model->global.run)
         block->counter[KGL_COUNT_DEAD_TIME]++;

@@ -1037,6 +1037,74 @@ static void test_commit_locked(int skew)
     kgl_model_free(model);
 }
 
+/* A commit written in cycle 0 to a disabled block starts at the step of cycle
+ * 4 and applies at the end of cycle 131. A sync accepted in phase 1 is no
+ * step, so the remaining steps come 2 cycles later, one in phase 3 is a step,
+ * and one that loads the count at the first step does not start the commit. */
+static void test_sync_drain(long sync_cycle, long apply_cycle)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    long cycle;
+
+    kgl_model_shadow(model, 0)->enable = 1;
+    model->global.sync_value = 1000;
+    for (cycle = 0; cycle <= apply_cycle; cycle++) {
+        if (cycle == 1)
+            kgl_model_commit(model, 1);
+        kgl_model_cycle(model, cycle == sync_cycle);
+        if (cycle == apply_cycle - 1)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_DRAIN);
+    }
+    CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_UNLOCKED);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_DEAD_TIME), 0);
+    kgl_model_free(model);
+}
+
+/* A commit that reached a locked, idle block is still taken when the lock is
+ * lost before its deciding instant, and the drain counts the 32 steps after
+ * channel 3 of that instant was due. Without skew the commit starts at cycle 80,
+ * instant 20 decides at 83 and the apply ends cycle 207. With skew 1 it starts
+ * at 84, instant 21 decides at 88, and the apply ends cycle 215 even though the
+ * lock is lost at 85. */
+static void test_commit_lock_loss(int skew, int valid_cycles, long apply_cycle)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    int raw[4] = {1000, 1000, 1000, 1000};
+    long cycle = 4 * 20 + skew;
+    int tag;
+    int n;
+    int c;
+
+    config->m1 = 2;
+    config->trap_length = 2;
+    config->cft_delay = 1;
+    config->baseline_log = 0;
+    config->arrival_threshold = 500;
+    for (c = 0; c < 4; c++)
+        config->channel[c].pedestal = 1000;
+    enable_now(model, 0);
+    run_cycles(model, skew);
+    for (n = 0; n < 20; n++)
+        feed_instant(model, raw);
+    CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_IDLE);
+
+    kgl_model_commit(model, 1);
+    for (tag = 0; tag < valid_cycles; tag++, cycle++) {
+        kgl_model_lane(model, 0, 1, tag & 3, 1000);
+        kgl_model_cycle(model, 0);
+    }
+    for (; cycle <= apply_cycle; cycle++) {
+        kgl_model_cycle(model, 0);
+        if (cycle == apply_cycle - 1)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_DRAIN);
+    }
+    CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_UNLOCKED);
+    CHECK_EQ(kgl_model_pending(model), 0);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_TAG_ERRORS), 1);
+    kgl_model_free(model);
+}
+
 /* Packets, the register header and the checker */
 
 static void test_packets(void)
@@ -1208,6 +1276,12 @@ int main(void)
     test_arrival(1);
     test_commit_locked(0);
     test_commit_locked(1);
+    test_sync_drain(-1, 131);
+    test_sync_drain(41, 133);
+    test_sync_drain(43, 131);
+    test_sync_drain(3, 135);
+    test_commit_lock_loss(0, 1, 207);
+    test_commit_lock_loss(1, 4, 215);
     test_packets();
     test_checker();
     test_registers();

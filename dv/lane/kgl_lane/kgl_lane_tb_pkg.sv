@@ -442,6 +442,7 @@ package kgl_lane_tb_pkg;
     bit release_pending;
     int sync_countdown;
     bit sync_sent;
+    bit sync_step;
     int phase;
     longint previous_count;
     int model_address[$];
@@ -621,6 +622,7 @@ package kgl_lane_tb_pkg;
       apply_delay = 1'b0;
       sync_countdown = 0;
       sync_sent = 1'b0;
+      sync_step = 1'b0;
       phase = INSTANT_CYCLES - 1;
       previous_count = 0;
       model_address.delete();
@@ -705,15 +707,17 @@ package kgl_lane_tb_pkg;
       // time base, which restarts its phase after a loaded sync
       count = kgl_dpi_count(model);
       time_step = count != previous_count || sync_sent;
+      if (time_step) sync_step = sync_sent;
       if (time_step) phase = 0;
       else phase = (phase + 1) % INSTANT_CYCLES;
       previous_count = count;
 
       // Like the controller, offer the commit from the first slot after the
-      // COMMIT write and hold it until the acknowledge. Every step is a slot,
-      // because this bench never sets a frame period.
+      // COMMIT write and hold it until the acknowledge. Every count step is a
+      // slot, because this bench never sets a frame period, but a sync is not.
       commit = commit_pending && commit_write_cycle >= 0 &&
-          (commit_pulses > 0 || (phase == COMMIT_SLOT_PHASE && cycle - 1 > commit_write_cycle));
+          (commit_pulses > 0 || (phase == COMMIT_SLOT_PHASE && !sync_step &&
+                                 cycle - 1 > commit_write_cycle));
       if (commit) commit_pulses++;
       if (commit_pending) begin
         commit_waited++;
