@@ -29,6 +29,9 @@ module kgl_egress_singles_sched
   localparam int unsigned SENDS_W = WEIGHT_W + 2;
   localparam logic [INDEX_W-1:0] LAST_BLOCK = INDEX_W'(NUM_BLOCKS - 1);
 
+  // The pointer is loaded from a one-hot pick of every block. Yosys would take
+  // it for a state machine and walk all those inputs, so FSM extraction is off.
+  (* fsm_encoding = "none" *)
   logic [   INDEX_W-1:0] pointer_q;
   logic                  visiting_q;
   logic [   SENDS_W-1:0] sends_left_q;

@@ -64,6 +64,9 @@ module kgl_egress_snap_sched
   end
 
   // Deficit rounds
+  // The pointer is loaded from a one-hot pick of every block. Yosys would take
+  // it for a state machine and walk all those inputs, so FSM extraction is off.
+  (* fsm_encoding = "none" *)
   logic [   INDEX_W-1:0]                pointer_q;
   logic [NUM_BLOCKS-1:0][DEFICIT_W-1:0] deficit_q;
 
