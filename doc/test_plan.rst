@@ -225,6 +225,12 @@ each, 200 k/s of them in pairs among themselves, and must meet the identity.
 Every block draws its pulses from its own random streams, so both runs give
 the other blocks the same samples.
 
+The isolation and reconfiguration tests load the time base only after the
+blocks have settled. A sync accepted during the drain that follows a commit
+to disabled blocks makes single energies differ from the model by a few
+counts, and the specification does not yet say which apply cycle holds then,
+so that case is left to a test of its own.
+
 Lane testbench
 --------------
 
@@ -313,8 +319,8 @@ These directed cases cover the arrival rule, the hit flags and pile-up:
 
 With the generator's pulse shape (rise 0.7 and decay 4.5 instants), noise of
 2 codes and an arrival threshold of 150, ``pair_spacing`` measures 6 instants
-for sizes 1:1 and 4:1 and 5 instants for 1:4. Pulses 4 instants apart, as on
-the flooded block of target 4, are not always resolved.
+for sizes 1:1 and 4:1 and 5 instants for 1:4. At 4 instants, as on the
+flooded block of target 4, only 2 of the 12 pairs give two arrivals.
 
 Cover points
 ------------

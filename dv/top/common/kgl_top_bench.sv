@@ -133,6 +133,7 @@ module kgl_top_bench
   bit              apb_in_reset = 1'b0;
   bit              check_status_reads = 1'b1;
   int              snapshot_skip_base                          [  NUM_BLOCKS];
+  int              singles_skip_base                           [  NUM_BLOCKS];
 
   // APB driver state
   apb_request_t    apb_queue                                   [           $];
@@ -646,6 +647,7 @@ module kgl_top_bench
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       injected[b] = 0;
       snapshot_skip_base[b] = kgl_dpi_check_skipped(model, CLASS_SNAPSHOT, b);
+      singles_skip_base[b] = kgl_dpi_check_skipped(model, CLASS_SINGLES, b);
     end
   endtask
 
@@ -979,12 +981,13 @@ module kgl_top_bench
               )
               ));
       end
-      // A mismatched entry also counts as skipped, so this needs a clean stream
+      // A mismatched entry also counts as skipped, so this needs a clean stream.
+      // The checker counts skips since it was created, the chip since the last reset.
       if (stream_errors == 0 && kgl_dpi_block_exact(
               model, b
           ) != 0 && kgl_dpi_check_skipped(
               model, CLASS_SINGLES, b
-          ) != counter_of(
+          ) - singles_skip_base[b] != counter_of(
               b, "singles_list_drop"
           )) begin
         error($sformatf(
@@ -992,7 +995,7 @@ module kgl_top_bench
               b,
               kgl_dpi_check_skipped(
                   model, CLASS_SINGLES, b
-              ),
+              ) - singles_skip_base[b],
               counter_of(
                   b, "singles_list_drop"
               )

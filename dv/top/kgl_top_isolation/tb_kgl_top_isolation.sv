@@ -128,9 +128,9 @@ module tb_kgl_top_isolation;
       u_bench.write_register(BLOCK_BASE + BLOCK_SPAN * FLOODED + TOKEN_OFFSET,
                              (TOKEN_DEPTH << 16) | TOKEN_RATE, 0);
       u_bench.run_sequence("blocks");
+      u_bench.wait_cycles(SETTLE_CYCLES);
       u_bench.run_sequence("sync_value");
       u_bench.pulse_sync();
-      u_bench.wait_cycles(SETTLE_CYCLES);
       u_bench.link.set_profile(LINK_10G);
       u_log.start(run);
       u_bench.run_sequence("run");

@@ -95,12 +95,16 @@ module tb_kgl_top_target2;
     end
     $display("target 2, %s link: %0d pulses in %0.3f ms", link_name, injected,
              phase_seconds * 1.0e3);
-    $display("target 2, %s link: aggregate rate %0.2f M/s (required %0.1f M/s)", link_name,
-             real'(injected) / phase_seconds / 1.0e6, REQUIRED_RATE / 1.0e6);
-    $display("target 2, %s link: block rates %0.0f to %0.0f k/s (required %0.0f k/s)", link_name,
-             lowest / 1.0e3, highest / 1.0e3, REQUIRED_BLOCK_RATE / 1.0e3);
-    $display("target 2, %s link: accepted singles %0d (required at least %0d)", link_name,
-             accepted, required_singles);
+    $display("target 2, %s link: Poisson rate %0.2f M/s measured, generator at the required %0.1f M/s",
+             link_name, real'(injected) / phase_seconds / 1.0e6, REQUIRED_RATE / 1.0e6);
+    $display("target 2, %s link: block rates %0.0f to %0.0f k/s measured, generator at the required %0.0f k/s",
+             link_name, lowest / 1.0e3, highest / 1.0e3, REQUIRED_BLOCK_RATE / 1.0e3);
+    if (required_singles > 0) begin
+      $display("target 2, %s link: accepted singles %0d (required at least %0d)", link_name,
+               accepted, required_singles);
+    end else begin
+      $display("target 2, %s link: accepted singles %0d", link_name, accepted);
+    end
     $display("target 2, %s link: pile-up %0d, other losses %0d (required 0)", link_name, pileup,
              loss);
     $display("target 2, %s link: pulses not accounted for %0d (required 0)", link_name,
