@@ -79,6 +79,12 @@ The shift in s5 covers both directions of the normalisation, because
 ``v >>> (p - 15)`` otherwise. The seed table is built by a constant function
 from the formula of the specification, so there is no generated file.
 
+Every sign extension in the builder (channel energies, pair sums, numerators,
+coarse and fine offsets) is written as a replication of the sign bit rather
+than as a size cast of ``$signed()``. Verilator 5.052 zero-extends such a cast
+on an element of ``kgl_hit_t.energy`` once ``$bits(kgl_hit_t)`` appears in the
+design, which turned every hit with a negative channel into an invalid sum.
+
 A hit with ``S <= 0`` or a disabled crystal still runs to s21 and leaves as
 a drop event on ``build_ctrl_event`` instead of a single. Each hit therefore
 produces exactly one record in one cycle, and the order of records within a

@@ -166,7 +166,8 @@ Tests
        one-word snapshots that reach the limit of 16 waiting during link
        stalls, and one block with snapshots off, while blocks 2 and 3 get a
        second pulse inside the CFT delay (d = 8). Then target 3 with two
-       weight sets, where no single may be lost behind the snapshot traffic.
+       weight sets and a third set of mixed snapshot lengths, where no single
+       may be lost behind the snapshot traffic.
      -
    * - ``kgl_top_isolation``
      - 16, 14, 128
@@ -210,7 +211,10 @@ the link. The block with the largest weight share then still offers about
 3,000 instants after the start until the block with the smallest weight has
 delivered the required number. The two weight sets are block 0 at 3 and the
 others at 2, and weights 1 to 8 over blocks 0 to 7 and again over blocks 8 to
-15. Each block's share of the delivered snapshots must be within 5% of its
+15. A third set gives the even blocks 3-word snapshots at weight 1 and the
+odd blocks 32-word snapshots at weight 8, because the round robin shares
+beats, and only packets of different lengths show a wrong charge per packet.
+Each block's share of the delivered snapshot beats must be within 5% of its
 share of the weights (ratio 0.95 to 1.05), every block must have dropped
 snapshots, and no block may lose a single to buffer space or lateness.
 

@@ -21,8 +21,16 @@ LANE_LINK = $(LANE_SOURCES) $(LANE_C_SOURCES)
 LANE_VFLAGS = -CFLAGS $(WAVEGEN_DPI_CFLAGS) -CFLAGS -I$(abspath $(WAVEGEN_SOURCE_DIR)) \
   $(abspath $(MODEL_LIBRARY))
 
+# Verilator relinks only when one of its own inputs changed, so a newer model
+# library removes the old binary before the build runs
+LANE_SIMS = $(foreach test,$(notdir $(LANE_TESTS)),$(BUILD)/sim/$(test)/simv)
+
 .SECONDEXPANSION:
-$(foreach test,$(notdir $(LANE_TESTS)),$(BUILD)/sim/$(test)/simv): $$(MODEL_LIBRARY)
+$(LANE_SIMS): %/simv: %/model.stamp
+$(LANE_SIMS:simv=model.stamp): $$(MODEL_LIBRARY)
+	@mkdir -p $(@D)
+	@rm -f $(@D)/simv
+	@touch $@
 
 SRCS_kgl_lane = $(LANE_LINK)
 SRCS_kgl_lane_random = $(wildcard $(LANE_TB_DIR)/*.sv) $(LANE_LINK)

@@ -886,7 +886,7 @@ uint32_t kgl_model_pending(const struct kgl_model *model)
     int b;
 
     for (b = 0; b < model->num_blocks; b++) {
-        if (model->block[b].pending)
+        if (model->block[b].pending || model->block[b].commit_taken)
             mask |= 1u << b;
     }
     return mask;

@@ -527,7 +527,7 @@ static uint32_t block_status(const struct kgl_model *model, int block)
         if (state->channel[c].stuck)
             value |= 1u << (KGL_BLK_STATUS_STUCK_SHIFT + (uint32_t)c);
     }
-    if (state->pending)
+    if (state->pending || state->commit_taken)
         value |= KGL_BLK_STATUS_COMMIT_PENDING_MASK;
     if (state->baseline_valid)
         value |= KGL_BLK_STATUS_BASELINE_VALID_MASK;

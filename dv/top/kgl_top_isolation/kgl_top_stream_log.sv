@@ -22,6 +22,7 @@ module kgl_top_stream_log #(
   longint prompts         [RUNS][$];
   longint delayed         [RUNS][$];
   int     snapshots       [NUM_BLOCKS];
+  longint snapshot_beats  [NUM_BLOCKS];
   longint packet          [$];
   int     excluded_blocks = 0;
 
@@ -30,6 +31,7 @@ module kgl_top_stream_log #(
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       singles[run][b].delete();
       snapshots[b] = 0;
+      snapshot_beats[b] = 0;
     end
     prompts[run].delete();
     delayed[run].delete();
@@ -43,6 +45,7 @@ module kgl_top_stream_log #(
   function automatic void clear_snapshots();
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       snapshots[b] = 0;
+      snapshot_beats[b] = 0;
     end
   endfunction
 
@@ -72,6 +75,7 @@ module kgl_top_stream_log #(
       TYPE_SNAPSHOT: begin
         if (block_a < NUM_BLOCKS) begin
           snapshots[block_a]++;
+          snapshot_beats[block_a] += longint'(words.size());
         end
       end
       default: ;

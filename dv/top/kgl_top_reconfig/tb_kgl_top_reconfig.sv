@@ -9,7 +9,8 @@ module tb_kgl_top_reconfig;
   localparam int LEAD_INSTANTS = 3000;
   localparam int IN_FLIGHT_INSTANTS = 40;
   localparam int TAIL_INSTANTS = 5000;
-  localparam int HIT_WAIT_LIMIT = 20_000;
+  localparam int SINGLE_WAIT_LIMIT = 20_000;
+  localparam int ACCEPTED_OFFSET = 'h80;
   localparam int BLOCK_BASE = 'h1000;
   localparam int BLOCK_SPAN = 'h100;
   localparam int HOLDOFF_OFFSET = 'h0C;
@@ -25,7 +26,6 @@ module tb_kgl_top_reconfig;
 
   int seed;
   int differences;
-  int hit_cycles;
   int commit_address;
   longint commit_instant[RUNS];
   longint wrap_instant[RUNS];
@@ -85,24 +85,20 @@ module tb_kgl_top_reconfig;
     return found;
   endfunction
 
-  // Waits until the model sees a hit of the block leave its lane
-  task automatic wait_for_hit(input int block);
-    bit found;
+  // Waits until the model writes a single of the block into the buffer
+  task automatic wait_for_single(input int block);
+    int accepted;
+    int limit;
 
-    kgl_dpi_keep_hits(u_bench.model, 1);
-    found = 1'b0;
-    hit_cycles = 0;
-    while (!found && hit_cycles < HIT_WAIT_LIMIT) begin
+    accepted = kgl_dpi_counter(u_bench.model, block, ACCEPTED_OFFSET);
+    limit = 0;
+    while (kgl_dpi_counter(u_bench.model, block, ACCEPTED_OFFSET) == accepted &&
+           limit < SINGLE_WAIT_LIMIT) begin
       @(posedge u_bench.clk);
-      hit_cycles++;
-      found = kgl_dpi_hit_count(u_bench.model, block) > 0;
-      for (int b = 0; b < BLOCKS; b++) begin
-        while (kgl_dpi_hit_count(u_bench.model, b) > 0) kgl_dpi_hit_pop(u_bench.model, b);
-      end
+      limit++;
     end
-    kgl_dpi_keep_hits(u_bench.model, 0);
-    if (!found) begin
-      u_bench.error($sformatf("no hit of block %0d within %0d cycles", block, HIT_WAIT_LIMIT));
+    if (limit == SINGLE_WAIT_LIMIT) begin
+      u_bench.error($sformatf("no single of block %0d within %0d cycles", block, SINGLE_WAIT_LIMIT));
     end
   endtask
 
@@ -135,9 +131,9 @@ module tb_kgl_top_reconfig;
       u_bench.start_traffic("b2b_pairs", traffic(wrap_instant[run]), seed);
       u_bench.run_instants(LEAD_INSTANTS);
 
-      // A single of the block has just left its lane, so it waits in the
+      // A single of the block has just been accepted, so it waits in the
       // buffer for the merge horizon while earlier copies sit in the delay line.
-      wait_for_hit(CHANGED);
+      wait_for_single(CHANGED);
       u_bench.run_instants(IN_FLIGHT_INSTANTS);
       commit_instant[run] = kgl_dpi_count(u_bench.model);
       u_bench.write_register(BLOCK_BASE + BLOCK_SPAN * CHANGED + HOLDOFF_OFFSET, NEW_HOLDOFF, 0);

@@ -3,7 +3,9 @@ module tb_kgl_top_snapshot;
   import kgl_top_tb_pkg::*;
 
   localparam int BLOCKS = 16;
-  localparam int WEIGHT_SETS = 2;
+  localparam int WEIGHT_SETS = 3;
+  localparam int MIXED_SET = 2;
+  localparam int SHORT_POST = 3;
   localparam int SETTLE_CYCLES = 4000;
   localparam int CONTENT_INSTANTS = 12_000;
   localparam int CONTENT_FRAME_INSTANTS = 2500;
@@ -37,7 +39,7 @@ module tb_kgl_top_snapshot;
   int seed;
   int required;
   int weight[BLOCKS];
-  int delivered[BLOCKS];
+  longint delivered[BLOCKS];
   int snapshot_value;
 
   kgl_top_bench u_bench ();
@@ -167,12 +169,14 @@ module tb_kgl_top_snapshot;
     end
   endtask
 
-  // Target 3: 500 k pulses/s on every block with pairs, 32-word snapshots of every hit
+  // Target 3: 500 k pulses/s on every block with pairs, 32-word snapshots of every hit.
+  // The third set mixes 3-word snapshots at weight 1 on even blocks with 32-word
+  // ones at weight 8 on odd blocks, so the shares must hold in beats, not packets.
   task automatic share_run(input int set);
     longint instants;
     longint measured;
     int lowest;
-    int total;
+    longint total;
     int weight_sum;
     real share;
     real expected;
@@ -180,7 +184,11 @@ module tb_kgl_top_snapshot;
     real worst;
 
     for (int b = 0; b < BLOCKS; b++) begin
-      weight[b] = set == 0 ? (b == 0 ? 3 : 2) : b % 8 + 1;
+      case (set)
+        0: weight[b] = b == 0 ? 3 : 2;
+        1: weight[b] = b % 8 + 1;
+        default: weight[b] = b % 2 == 0 ? 1 : 8;
+      endcase
     end
 
     // A reset clears the counters, so the identity and drops are per set
@@ -192,6 +200,7 @@ module tb_kgl_top_snapshot;
     u_bench.run_sequence("coinc");
     for (int b = 0; b < BLOCKS; b++) begin
       u_bench.write_register(block_register(b, SNAPSHOT_OFFSET),
+                             set == MIXED_SET && b % 2 == 0 ? snapshot_setting(0, SHORT_POST, 0) :
                              snapshot_setting(SHARE_PRE, SHARE_POST, 0), 0);
     end
     write_weights();
@@ -215,7 +224,7 @@ module tb_kgl_top_snapshot;
       end
     end while (lowest < required && instants < longint'(SHARE_INSTANT_LIMIT));
     u_log.stop();
-    delivered = u_log.snapshots;
+    delivered = u_log.snapshot_beats;
     measured = instants;
     u_bench.stop_traffic();
     u_bench.drain_and_check();
@@ -229,7 +238,7 @@ module tb_kgl_top_snapshot;
       weight_sum += weight[b];
     end
     worst = 0.0;
-    $display("target 3 set %0d: %0d snapshots in %0.3f ms, required share within %0.0f%% of the weight share",
+    $display("target 3 set %0d: %0d snapshot beats in %0.3f ms, required share within %0.0f%% of the weight share",
              set, total, real'(measured) / SAMPLE_RATE * 1.0e3, SHARE_TOLERANCE * 100.0);
     for (int b = 0; b < BLOCKS; b++) begin
       share = real'(delivered[b]) / real'(total);
@@ -237,16 +246,16 @@ module tb_kgl_top_snapshot;
       ratio = share / expected;
       if (ratio - 1.0 > worst) worst = ratio - 1.0;
       if (1.0 - ratio > worst) worst = 1.0 - ratio;
-      $display("block %2d: weight %0d, delivered %0d, share %0.3f%%, weight share %0.3f%%, ratio %0.4f, drops %0d",
-               b, weight[b], delivered[b], share * 100.0, expected * 100.0, ratio,
-               u_bench.counter_of(b, "snapshot_drop"));
+      $display("block %2d: weight %0d, %0d snapshots, %0d beats, share %0.3f%%, weight share %0.3f%%, ratio %0.4f, drops %0d",
+               b, weight[b], u_log.snapshots[b], delivered[b], share * 100.0, expected * 100.0,
+               ratio, u_bench.counter_of(b, "snapshot_drop"));
       if (ratio < 1.0 - SHARE_TOLERANCE || ratio > 1.0 + SHARE_TOLERANCE) begin
         u_bench.error($sformatf("block %0d snapshot share off its weight share by more than %0.0f%%", b,
                       SHARE_TOLERANCE * 100.0));
       end
-      if (delivered[b] < required) begin
+      if (u_log.snapshots[b] < required) begin
         u_bench.error($sformatf("block %0d delivered %0d snapshots, the run needs %0d", b,
-                      delivered[b], required));
+                      u_log.snapshots[b], required));
       end
 
       // Backlog and coincidence precedence: snapshots were refused, singles never
