@@ -274,8 +274,9 @@ change, and the lane must show it in exactly that cycle.
    * - ``kgl_lane_commit_error``
      - 1
      - A tag error in the cycles after a commit is acknowledged, and one
-       while a busy block waits to drain. It fails, because the
-       specification does not yet say which steps such a drain covers.
+       while a busy block waits to drain. It fails on ``DEAD_TIME`` when the
+       lock is lost in a drain that began by instants, because the lane
+       counts 4 drain steps fewer than the model.
 
 These directed cases cover the arrival rule, the hit flags and pile-up:
 

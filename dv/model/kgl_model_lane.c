@@ -510,7 +510,7 @@ static void lane_instant(struct kgl_model *model, int b)
         above |= channel->above;
     }
 
-    /* leading edge on the deconvolved step, summed over the block and two instants */
+    /* leading edge of A */
     edge = step + block->step_previous;
     arrival = edge >= threshold && block->edge_previous < threshold;
     block->step_previous = step;
