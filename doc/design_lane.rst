@@ -295,10 +295,6 @@ them as follows.
 
 * The sample of a tag error is never used to relock, even when it is a valid
   tag 0. The lane locks on the next valid tag-0 sample.
-* A tag error during a drain that counts instants does not stop the drain.
-  The apply follows at its time, and the next lock starts the settle. The
-  specification counts the unlocked part of such a drain in time base steps,
-  so the apply can come a few cycles off and ``DEAD_TIME`` can differ by one.
 * ``s = r - PEDESTAL_c`` uses the low SW bits of ``PEDESTAL_c``.
 * The protection interval is not cleared by a clear. It counts instants and
   stops while the lane is unlocked.
@@ -358,7 +354,9 @@ from the ingress. The run bit of an instant is the one it carries, so an
 arrival or a dead instant counts when ``ctrl_lane_run`` was set as its
 channel 3 arrived. Dead time steps of an unlocked drain are strobed two cycles
 after the step. The steps a drain started by a tag error has already missed are
-strobed in the following free cycles, and so is a step that meets an instant.
+strobed in the following free cycles, and so are the steps between a lost
+lock and the block step that starts a drain by instants, and a step that
+meets an instant.
 A reject recount that meets a pile-up arrival in the same cycle waits one
 cycle. ``lane_ctrl_walk_data`` returns the walk entry at
 ``ctrl_lane_walk_index`` one cycle after the index is presented.

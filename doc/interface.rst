@@ -1162,10 +1162,18 @@ of instant ``n`` is due. The apply happens in the cycle of the 32nd step, and
 dead time counts each of the 32 steps while ``CTRL.RUN`` is set. An open hit
 is abandoned as a drain loss, as for any tag error.
 
-A commit that disables a block drains and applies like any other. Drain is longer than the time a hit needs to leave the lane and the
-block builder, and a tag error during drain does not shorten it. At the apply
-the shadow copy becomes active, the block's filter state, history, baseline,
-stuck detection and token bucket are cleared, and the block enters settle.
+A commit that disables a block drains and applies like any other. Drain is
+longer than the time a hit needs to leave the lane and the block builder, and
+a tag error during drain does not shorten it. At the apply the shadow copy
+becomes active, the block's filter state, history, baseline, stuck detection
+and token bucket are cleared, and the block enters settle.
+
+A drain by instants that began at instant ``D`` (``n`` for an idle block,
+``a + Heff`` for a busy one) keeps its apply in cycle ``t0(D) + 126``, two
+cycles before channel 0 of instant ``D + 32`` is due, even when the lock is
+lost during the drain. Dead time then counts the drain instants received and
+each step after the lost lock whose cycle is at most ``t0(D) + 124``. The
+first lock after the apply starts the settle.
 
 Settle has a fill phase of ``m + L + d`` instants (with the new settings), then
 a baseline phase that ends with the instant of the first baseline update after

@@ -163,6 +163,8 @@ module kgl_hitdet
   logic dead_tick;
   logic [1:0] dead_tick_q;
   logic dead_unlocked;
+  logic lost_tick;
+  logic [TICK_SINCE_W-1:0] lost_ticks_q;
   logic [1:0] lock_check_q;
   logic [OWED_W-1:0] dead_owed_q;
   logic [OWED_W-1:0] owed_add;
@@ -390,12 +392,18 @@ module kgl_hitdet
   assign dead_unlocked = tick_past_q[1] && run_past_q[1] && !ingress_hitdet_locked &&
       (state_q == BLOCK_DRAIN) && !drain_timed_q && !apply_done_q;
   assign dead_tick = (dead_tick_q[1] && !lock_found) || dead_unlocked;
+
+  // Steps of the run after a lost lock that come before the block step of the
+  // instant that starts the drain. They are owed when that drain starts.
+  assign lost_tick = tick_past_q[1] && run_past_q[1] && !ingress_hitdet_locked &&
+      (state_q != BLOCK_DRAIN);
   assign dead_emit = dead_step || dead_tick || (dead_owed_q != '0);
 
   // Dead time owed for steps before a drain was known, and for a step that
   // met an instant
   assign owed_add = ((start_marker_drain && ctrl_lane_run) ?
-      OWED_W'(start_ticks) + OWED_W'(tick && !ack_q) : '0) + OWED_W'(dead_step && dead_tick);
+      OWED_W'(start_ticks) + OWED_W'(tick && !ack_q) : '0) + OWED_W'(dead_step && dead_tick) +
+      ((drain_now && !ingress_hitdet_locked) ? OWED_W'(lost_ticks_q) + OWED_W'(lost_tick) : '0);
   assign owed_take = !dead_step && !dead_tick && (dead_owed_q != '0);
 
   // Commit handshake
@@ -439,6 +447,7 @@ module kgl_hitdet
       dead_tick_q <= '0;
       lock_check_q <= '0;
       dead_owed_q <= '0;
+      lost_ticks_q <= '0;
       apply_q <= 1'b0;
       apply_timed_q <= 1'b0;
       ack_q <= 1'b0;
@@ -497,6 +506,11 @@ module kgl_hitdet
       // Dead time
       dead_tick_q <= {dead_tick_q[0], ctrl_lane_run && timed_tick};
       dead_owed_q <= dead_owed_q + owed_add - OWED_W'(owed_take);
+      if (ingress_hitdet_locked) begin
+        lost_ticks_q <= '0;
+      end else if (lost_tick && (lost_ticks_q != '1)) begin
+        lost_ticks_q <= lost_ticks_q + 1'b1;
+      end
 
       // Hit record launch, at the step of instant a + Heff. A tag error
       // inside that instant still abandons the hit.
