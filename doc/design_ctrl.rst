@@ -234,6 +234,12 @@ synchronized reset. The slave holds ``pready`` low in reset, the egress holds
 ``m_axis_tvalid`` low and the lanes ignore their samples, so no port accepts a
 transfer while the logic behind it is in reset. ``apb_pprot`` is ignored.
 
+The top level also ANDs ``apb_pready``, ``apb_pslverr`` and ``m_axis_tvalid``
+with the synchronized reset. At power-up the synchronizer output can be low
+from the start without a falling edge, and then the flops behind those outputs
+keep their start value until the first clock edge. With the gate the outputs
+are low for the whole reset, from before that edge.
+
 Checkers
 ^^^^^^^^
 
