@@ -236,10 +236,10 @@ $(BUILD)/formal/%.pass: dv/formal/%.sby FORCE
 # Planted faults from dv/mutants/mutants.tsv, each on a copy of the tree. Only
 # the rows whose test passes on the product run in CI; the others wait for it.
 MUTANT_TESTS ?= kgl_fifo kgl_skid kgl_rr_arb kgl_ram_1r1w kgl_ram_1rw kgl_reset_sync \
-  kgl_merge kgl_coinc kgl_lane
+  kgl_merge kgl_coinc kgl_lane kgl_top_reset kgl_top_chain
 
-# Survivors still waiting for a new test, listed in the README
-MUTANT_KNOWN ?= M06 M10
+# Survivors waived with a reason in the README
+MUTANT_KNOWN ?= M06 M26
 
 mutants:
 	@MUTANT_WORK=$(abspath $(BUILD))/mutants MUTANT_TESTS="$(MUTANT_TESTS)" \

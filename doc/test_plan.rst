@@ -231,9 +231,8 @@ the other blocks the same samples.
 
 The isolation and reconfiguration tests load the time base only after the
 blocks have settled. A sync accepted during the drain that follows a commit
-to disabled blocks makes single energies differ from the model by a few
-counts, and the specification does not yet say which apply cycle holds then,
-so that case is left to a test of its own.
+to disabled blocks is covered by ``kgl_top_static``, which syncs right after
+enabling the blocks.
 
 Lane testbench
 --------------
@@ -385,9 +384,10 @@ Running
 2,000 singles. ``make targets`` runs target 2 at full length (10,000 singles
 by default, ``TARGET2_SINGLES`` and ``TARGET2_SEEDS`` change it) and prints
 the measured figures next to the required ones. A run that fails to meet a
-target fails. ``make target3`` runs the share part of ``kgl_top_snapshot``
-until every block has delivered 1,000 snapshots (``TARGET3_SNAPSHOTS``),
-where ``make test`` stops at 50. ``make target4`` floods for 200,000 instants
+target fails. ``make target3`` runs the two target 3 weight sets of
+``kgl_top_snapshot`` (``+shares_only +weight_set=N``) until every block has
+delivered 1,000 snapshots (``TARGET3_SNAPSHOTS``), where ``make test`` stops
+at 50. ``make target4`` floods for 200,000 instants
 (``TARGET4_INSTANTS``), where ``make test`` floods for 12,000.
 
 A failing run can be repeated with ``+trace_hits``, which prints every hit of
@@ -398,27 +398,111 @@ for example ``+generator=sigma=0`` to remove the noise.
 Results
 -------
 
-All nine tests build and run against the RTL. None passes yet:
+The nine tests above were run on seeds 1 and 2 in one build of the working
+tree, at the length that ``make test`` runs them:
 
 .. list-table::
    :header-rows: 1
 
-   * - Finding
-     - Tests that show it
-   * - A hit with a negative channel energy gives a single with energy 65535
-       and a position at a corner of the block.
-     - ``kgl_top_pairs``, ``kgl_top_reset``, ``kgl_top_chain``
-   * - With noise on the lanes, single energies differ from the model by a few
-       counts. Without noise they agree, and an independent implementation of
-       the baseline rules agrees with the model.
-     - all
-   * - ``TIME_LO`` reads one less than the time base after an accepted sync.
-     - ``kgl_top_time``
-   * - With 32 blocks and 16-bit samples every block stays in settle, so every
-       arrival is a drain loss.
-     - ``kgl_top_holdoff32``
-   * - A pulse whose leading edge falls on the end of an earlier, larger
-       pulse's deconvolution window (``m`` instants later) gives no arrival, so
-       it is counted nowhere. The reference model does the same, because the
-       arrival rule in ``doc/interface.rst`` produces it.
-     - ``kgl_top_target2``
+   * - Test
+     - Seed 1
+     - Seed 2
+     - Records matched by the record checker (seed 1)
+   * - ``kgl_top_reset``
+     - pass
+     - pass
+     - 399 hits, 399 singles
+   * - ``kgl_top_chain``
+     - pass
+     - pass
+     - 76 hits, 72 singles (59 delivered, block 15 loses singles to
+       admission)
+   * - ``kgl_top_pairs``
+     - pass
+     - pass
+     - 1,036 hits, 1,036 singles
+   * - ``kgl_top_time``
+     - pass
+     - pass
+     - 82 hits, 82 singles
+   * - ``kgl_top_static``
+     - pass
+     - pass
+     - 606 hits, 606 singles (two runs)
+   * - ``kgl_top_target2``
+     - pass
+     - pass
+     - 3,059 hits, 3,059 singles
+   * - ``kgl_top_backlog``
+     - pass
+     - pass
+     - 964 hits, 964 singles
+   * - ``kgl_top_holdoff32``
+     - pass
+     - pass
+     - 271 hits, 271 singles
+   * - ``kgl_top_sweep_small``
+     - pass
+     - pass
+     - 76 hits, 68 singles (59 delivered)
+
+Target 2 at full length (``make targets``, 10,000 singles) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Requirement
+     - Seed 1
+     - Seed 2
+   * - pulses and measured rate, 10 Gb/s link
+     - 8 M/s, 500 k/s per block
+     - 11,668 in 1.471 ms, 7.93 M/s, 458 to 522 k/s per block
+     - 11,690 in 1.431 ms, 8.17 M/s, 482 to 549 k/s per block
+   * - accepted singles, 10 Gb/s link
+     - at least 10,000
+     - 10,541 (1,127 pile-up)
+     - 10,486 (1,204 pile-up)
+   * - losses other than pile-up, both links
+     - 0
+     - 0
+     - 0
+   * - pulses not accounted for, both links
+     - 0
+     - 0
+     - 0
+   * - throttled link, delivered singles-list packets plus
+       ``SINGLES_LIST_DROP`` against ``ACCEPTED``
+     - equal
+     - 3,620 + 944 = 4,564
+     - 3,671 + 844 = 4,515
+
+The energy offsets of earlier runs came from the commit-to-apply timing,
+which the specification now makes exact, and a hit with a small negative
+channel energy lost its single in the block builder. A pulse after a larger
+one is no longer lost, because arrivals are detected on the deconvolved step.
+
+The snapshot, isolation and reconfiguration tests pass on seed 1 at the
+length that ``make test`` runs them. The full target runs gave these
+figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Requirement
+     - Measured
+     - Run
+   * - pulse rate on the flooded block, 200,000 instants
+     - 20 M/s
+     - 20.15 M/s (35,816 pulses)
+     - ``make target4``
+   * - streams of the other fifteen blocks that differ under the flood
+     - none
+     - none of 12,038 singles, 3,508 prompt and 1,362 delayed records
+     - ``make target4``
+   * - counters of the flooded block against the model
+     - equal
+     - equal (536 accepted, 10,434 pile-up, 642 without a token, 1,944
+       without a time)
+     - ``make target4``

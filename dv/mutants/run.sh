@@ -3,7 +3,7 @@
 # Usage: run.sh [ID ...]
 set -uo pipefail
 cd "$(dirname "$0")/../.."
-table=dv/mutants/mutants.tsv
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 work=${MUTANT_WORK:-build/mutants}
 jobs=${MUTANT_JOBS:-4}
 mkdir -p "$work"

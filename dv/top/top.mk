@@ -57,6 +57,15 @@ SRCS_kgl_top_snapshot := $(TOP_TB_SOURCES) dv/top/kgl_top_isolation/kgl_top_stre
 SRCS_kgl_top_isolation := $(TOP_TB_SOURCES)
 SRCS_kgl_top_reconfig := $(TOP_TB_SOURCES) dv/top/kgl_top_isolation/kgl_top_stream_log.sv
 
+# Verilator keeps a simv whose own inputs did not change, even when the C
+# library did, so a newer library removes the simv to force the link.
+TOP_SIMS := $(foreach test,$(TOP_TESTS_ALL),$(BUILD)/sim/$(notdir $(test))/simv)
+$(TOP_SIMS): %/simv: %/library.stamp
+$(TOP_SIMS:simv=library.stamp): $(TOP_TB_LIBRARY)
+	@mkdir -p $(@D)
+	@rm -f $(@D)/simv
+	@touch $@
+
 SEEDS_kgl_top_reset := 1 2
 SEEDS_kgl_top_chain := 1 2
 SEEDS_kgl_top_pairs := 1 2
@@ -93,11 +102,12 @@ TARGET4_INSTANTS ?= 200000
 
 .PHONY: target3 target4
 target3: $(BUILD)/sim/kgl_top_snapshot/simv
-	@cd $(BUILD)/sim/kgl_top_snapshot && \
-	  ./simv $(SIM_RUN_FLAGS) +verilator+seed+1 +seed=1 +shares_only \
-	    +snapshots=$(TARGET3_SNAPSHOTS) > target3.log 2>&1; \
-	  grep -E '^(target|block|PASS|FAIL)' target3.log; \
-	  grep -q '^PASS tb_kgl_top_snapshot$$' target3.log
+	@cd $(BUILD)/sim/kgl_top_snapshot && for set in 0 1; do \
+	  ./simv $(SIM_RUN_FLAGS) +verilator+seed+1 +seed=1 +shares_only +weight_set=$$set \
+	    +snapshots=$(TARGET3_SNAPSHOTS) > target3_set$$set.log 2>&1; \
+	  grep -E '^(target|block|PASS|FAIL)' target3_set$$set.log; \
+	  grep -q '^PASS tb_kgl_top_snapshot$$' target3_set$$set.log || exit 1; \
+	done
 
 target4: $(BUILD)/sim/kgl_top_isolation/simv
 	@cd $(BUILD)/sim/kgl_top_isolation && \

@@ -42,13 +42,6 @@ module kgl_top_stream_log #(
     recording = 1'b0;
   endfunction
 
-  function automatic void clear_snapshots();
-    for (int b = 0; b < NUM_BLOCKS; b++) begin
-      snapshots[b] = 0;
-      snapshot_beats[b] = 0;
-    end
-  endfunction
-
   // A coincidence record is kept when both of its blocks are compared
   function automatic void keep(input longint words[$], input int excluded);
     int kind;

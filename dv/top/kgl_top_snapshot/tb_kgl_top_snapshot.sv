@@ -38,6 +38,7 @@ module tb_kgl_top_snapshot;
 
   int seed;
   int required;
+  int only_set;
   int weight[BLOCKS];
   longint delivered[BLOCKS];
   int snapshot_value;
@@ -176,6 +177,7 @@ module tb_kgl_top_snapshot;
     longint instants;
     longint measured;
     int lowest;
+    int goal;
     longint total;
     int weight_sum;
     real share;
@@ -196,7 +198,8 @@ module tb_kgl_top_snapshot;
     u_bench.wait_release();
     void'(kgl_seq_set("cft_delay", SHORT_CFT_DELAY));
     void'(kgl_seq_set("frame_period", SHARE_FRAME_INSTANTS));
-    void'(kgl_seq_set_block(SNAPSHOT_OFF_BLOCK, "snapshot", 1));
+    void'(kgl_seq_set("run_snapshot", 1));
+    void'(kgl_seq_set("snapshot", 1));
     u_bench.run_sequence("coinc");
     for (int b = 0; b < BLOCKS; b++) begin
       u_bench.write_register(block_register(b, SNAPSHOT_OFFSET),
@@ -212,7 +215,10 @@ module tb_kgl_top_snapshot;
                           seed * WEIGHT_SETS + set);
     u_bench.run_instants(SHARE_WARMUP_INSTANTS);
 
-    // Count until the block with the smallest weight has its share of snapshots
+    // Count until the block with the smallest weight has its share of snapshots.
+    // The mixed set counts four times as long, because one 33-beat packet is a
+    // large step in the beat share of a block at weight 8.
+    goal = set == MIXED_SET ? 4 * required : required;
     u_log.start(0);
     instants = 0;
     do begin
@@ -222,7 +228,7 @@ module tb_kgl_top_snapshot;
       for (int b = 1; b < BLOCKS; b++) begin
         if (u_log.snapshots[b] < lowest) lowest = u_log.snapshots[b];
       end
-    end while (lowest < required && instants < longint'(SHARE_INSTANT_LIMIT));
+    end while (lowest < goal && instants < longint'(SHARE_INSTANT_LIMIT));
     u_log.stop();
     delivered = u_log.snapshot_beats;
     measured = instants;
@@ -253,9 +259,9 @@ module tb_kgl_top_snapshot;
         u_bench.error($sformatf("block %0d snapshot share off its weight share by more than %0.0f%%", b,
                       SHARE_TOLERANCE * 100.0));
       end
-      if (u_log.snapshots[b] < required) begin
+      if (u_log.snapshots[b] < goal) begin
         u_bench.error($sformatf("block %0d delivered %0d snapshots, the run needs %0d", b,
-                      u_log.snapshots[b], required));
+                      u_log.snapshots[b], goal));
       end
 
       // Backlog and coincidence precedence: snapshots were refused, singles never
@@ -285,8 +291,13 @@ module tb_kgl_top_snapshot;
     if (!$test$plusargs("shares_only")) begin
       content_run();
     end
+    if (!$value$plusargs("weight_set=%d", only_set)) begin
+      only_set = -1;
+    end
     for (int set = 0; set < WEIGHT_SETS; set++) begin
-      share_run(set);
+      if (only_set < 0 || only_set == set) begin
+        share_run(set);
+      end
     end
     u_bench.finish("tb_kgl_top_snapshot");
   end
