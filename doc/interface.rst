@@ -761,6 +761,9 @@ An access completes with ``pslverr`` and changes nothing when:
   above 1024, or ``64*DELAY <= 2*WINDOW``,
 * it reaches ``TABLE_DATA`` with a table, block or index out of range.
 
+``apb_prdata`` is 0 in the cycle in which a write, or any access with
+``pslverr``, completes.
+
 Access kinds: RW read and write, RO read only, SH shadowed (the write goes to
 the shadow and a read returns the shadow; the active copy changes at the
 block's apply), SF shadowed like SH but applied at the next frame boundary, RS run-static (writable only while run is clear and the chip
