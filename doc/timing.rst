@@ -4,7 +4,7 @@ Timing and layout
 We time Kinglet-DAQ with the stock OpenROAD flow on ASAP7 at its one clock,
 ``clk``, with a period of 2222 ps (450 MHz). One flow configuration
 (``syn/config.mk``) and one SDC (``syn/constraint.sdc``) serve the full chip
-and every unit. ``KGL_UNIT`` picks the top module and ``KGL_NUM_BLOCKS``,
+and every unit. ``KGL_UNIT`` picks the top module, and ``KGL_NUM_BLOCKS``,
 ``KGL_SAMPLE_WIDTH`` and ``KGL_MERGE_DEPTH`` set its parameters, which a unit
 without that parameter ignores. The RTL comes from ``rtl/kgl_rtl.f``. The RAM
 wrappers keep arrays of up to 4,096 bits in flops and map larger ones to the
@@ -17,7 +17,7 @@ Constraints
 Every port except ``clk`` carries a budget for the logic outside it. The
 same numbers apply at the chip ports and at the ports of a unit laid out on
 its own, so a unit keeps 60% of the cycle for logic between a port and a
-register, and 20% for a path straight through it.
+register, and 20% (444 ps) for a path straight through it.
 
 .. list-table::
    :header-rows: 1
@@ -44,8 +44,18 @@ register, and 20% for a path straight through it.
      - 4 fF
      - on every output
 
+Port delays count from the clock pin of one of the unit's own flops (the
+first register that STA lists that is not a RAM macro), not from the ideal
+clock edge. The logic on the other side of a port hangs on the same clock
+tree, so once the tree is built its flops launch and capture at about the
+same time as ours. Counted from the ideal edge, every port to register path
+would need hold buffers worth the whole insertion delay. While the clock is
+ideal, which covers every synthesis figure below, the reference pin changes
+nothing. It matters only after clock tree synthesis, and no layout has been
+run with it yet.
+
 The chip reset ``rst_n`` is a false path at ``kgl_top`` only. It is
-asynchronous to ``clk`` and reaches nothing but ``kgl_reset_sync``, whose two
+asynchronous to ``clk`` and reaches nothing but ``kgl_reset_sync``, whose
 flops retime its release. At a unit, ``rst_n`` is the synchronized reset and
 is timed like any other input. Until placement the reset nets are not
 buffered, so the synthesis runs switch off recovery and removal checks and
@@ -60,29 +70,54 @@ Running
    * - Target
      - What it does
    * - ``make synth``
-     - synthesizes ``kgl_top`` in the default build (16 blocks, 14-bit
-       samples, merge depth 128) and times it at the slow corner
+     - synthesizes ``kgl_top`` with 16 blocks and times it at the slow corner
    * - ``make synth-unit KGL_UNIT=kgl_admit``
-     - the same for one unit at 4 blocks
+     - the same for one unit, by default at 4 blocks
    * - ``make pnr``
      - lays out each unit of ``PNR_UNITS`` at 4 blocks and checks it
 
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Sets
+   * - ``SYN_UNIT_BLOCKS``
+     - 4
+     - ``NUM_BLOCKS`` of ``synth-unit`` and ``pnr``
+   * - ``SYN_SAMPLE_WIDTH``
+     - 14
+     - ``SAMPLE_WIDTH`` of every target
+   * - ``SYN_MERGE_DEPTH``
+     - 128
+     - ``MERGE_DEPTH`` of every target
+
+For example, ``make synth-unit KGL_UNIT=kgl_lane SYN_SAMPLE_WIDTH=12`` times
+the lane with 12-bit samples, and ``make synth-unit KGL_UNIT=kgl_coinc
+SYN_UNIT_BLOCKS=32`` times the coincidence unit at the largest block count.
+Every build has a run folder of its own, named after the unit and the three
+parameters (``kgl_lane_b4_w12_d128``), so several builds can run side by
+side in one ``BUILD`` folder.
+
 Synthesis is the flow's own (``make -f $FLOW_HOME/Makefile synth``) with the
 slang front end, and OpenSTA (``sta``) then times the netlist with
-``syn/sta.tcl``. For ``kgl_top`` every unit is kept as a module of its own
-(``syn/synth.tcl``), so that the report can give cells and area per unit
-instance. A unit run is flat. Both targets start from a clean synthesis and
-fail when a flow step fails, a Liberty cell is missing, ``check_setup`` finds
-an unclocked or unconstrained point, or no path is constrained. A negative
-slack does not fail them, because it is the figure we want to see.
+``syn/sta.tcl``. Each ``kgl_`` submodule of the top module is kept as a
+module of its own (``syn/synth.tcl``), so that the report can give cells,
+area, flops and macros per instance. Deeper levels are flattened into their
+parent. Note that slang gives every instance a module of its own, so the 16
+lanes of ``kgl_top`` are 16 modules that are synthesized one by one, not one
+module placed 16 times. Both targets start from a clean synthesis and fail
+when a flow step fails, a Liberty cell is missing, ``check_setup`` finds an
+unclocked or unconstrained point, or no path is constrained. A negative slack
+does not fail them, because it is the figure we want to see.
 
-The console and ``build/syn/<unit>_b<blocks>.log`` show the summary. The
-full report, with the detailed worst path, is
-``build/syn/reports/asap7/<unit>_b<blocks>/base/sta_1_2_yosys_WC.rpt``. It
-lists the following:
+The console and ``build/syn/<unit>_b<blocks>_w<width>_d<depth>.log`` show the
+summary. The full report, with the detailed worst path of each group, is
+``build/syn/reports/asap7/<unit>_b<blocks>_w<width>_d<depth>/base/sta_1_2_yosys_WC.rpt``.
+It lists the following:
 
-- cells, area and macros per unit instance, where the row named after the
-  top module holds the glue logic at the top level
+- cells, area, flops and macros per kept instance, where the row named after
+  the top module holds its own logic
 - the worst setup slack and the number of failing endpoints
 - the worst path of each group, where ``clk`` holds the paths between
   registers and RAM macros, ``input`` the paths from input ports and
@@ -90,101 +125,517 @@ lists the following:
 - the 20 worst endpoints with their start points and logic depth, which is
   the number of cells on the path after the launching flop or port
 
-The flow's synthesis maps every flop to ``DFFHQx4`` or ``DFFASRHQNx1``,
-whose clock-to-output is about 100 ps at the slow corner, and it inserts its
-own buffers on high-fanout nets, so the figures are close to what placement
-starts from.
+Synthesis buffers a high-fanout net only inside the module that drives it.
+A net that fans out across a kept module boundary reaches placement
+unbuffered, and its slack after synthesis is pessimistic until
+``repair_design`` has run.
 
 Layout
 ------
 
 ``make pnr`` runs the full flow (``finish``) on ``kgl_lane``,
 ``kgl_blockbuild``, ``kgl_admit``, ``kgl_merge``, ``kgl_coinc``,
-``kgl_egress`` and ``kgl_ctrl`` one after the other, each at 4 blocks,
-because a 4-block build of the whole chip is already past 40,000 cells. A
-unit passes when the flow finishes (the router stops the run on an unrouted
-net), the router's final DRC report has no violation, and OpenSTA on the
-routed netlist with its extracted parasitics finds no negative setup or hold
-slack at either corner. We read the slow corner (WC, SS, 0.63 V, 100 C) and
-the fast corner (BC, FF, 0.77 V, 25 C) one after the other with the same
-script, and its reports go to ``sta_6_final_WC.rpt`` and
+``kgl_egress`` and ``kgl_ctrl`` one after the other, each at
+``SYN_UNIT_BLOCKS`` blocks, because the whole chip is far past 40,000 cells.
+Three units are past that size even at 4 blocks and are laid out whole.
+They are the lane (46,816 cells at 14 bits on 074fb0d), which has no block
+count to reduce, and ``kgl_coinc`` (50,675 cells, 463.6 ps of slack) and
+``kgl_ctrl`` (47,282 cells, 870.5 ps), both measured on c65f04a by
+``make synth-unit`` at its default of 4 blocks.
+
+A unit passes when the flow finishes (the router stops the run on an
+unrouted net), the router's final DRC report has no violation, and OpenSTA
+on the routed netlist with its extracted parasitics finds no negative setup
+or hold slack at either corner. We read the slow corner (WC, SS, 0.63 V,
+100 C) and the fast corner (BC, FF, 0.77 V, 0 C) one after the other with
+the same script, and its reports go to ``sta_6_final_WC.rpt`` and
 ``sta_6_final_BC.rpt`` beside the flow's own. Every unit's run lives in
 ``build/syn/pnr``, away from the synthesis runs, and its log is
-``build/syn/pnr/<unit>.log``.
-
-A unit of about 25,000 cells takes about an hour with four cores. Set
-``PNR_UNITS`` to run fewer units and ``NUM_CORES`` (default ``nproc``) to
-leave cores for others, for example ``make pnr PNR_UNITS=kgl_admit
-NUM_CORES=3``.
+``build/syn/pnr/<unit>.log``. Set ``PNR_UNITS`` to run fewer units and
+``NUM_CORES`` (default ``nproc``) to leave cores for others, for example
+``make pnr PNR_UNITS=kgl_admit NUM_CORES=3``.
 
 Results
 -------
 
-All figures are at the slow corner after synthesis, with 4 blocks and
-14-bit samples.
+Every figure below is at the slow corner after synthesis, with an ideal
+clock, 14-bit samples and a merge depth of 128 unless the text says
+otherwise. Each figure names the commit it was measured on. Flops do not
+include the RAM macros. Commit 2ce43ae is the first run. The later commits
+change the lane (arrival detector, hold-off and hit record), the merge pop,
+the block builder, the admission buffer, the coincidence window arrays and
+the egress scheduler pointers, so we ran the affected units again there.
+Where a unit's RTL is the same on two commits, we name the one it ran on.
+
+Full chip
+^^^^^^^^^
+
+``make synth`` on commit 2ce43ae (16 blocks) gives the following. The
+kept instances are summed by kind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Flops
+     - Macros
+   * - 16 lanes (``g_lane[*].u_lane``)
+     - 661,242
+     - 121,151.2
+     - 116,720
+     - 96
+   * - ``u_ctrl``
+     - 158,311
+     - 23,453.0
+     - 31,358
+     - 0
+   * - ``u_coinc``
+     - 145,568
+     - 19,760.4
+     - 18,639
+     - 4
+   * - ``u_blockbuild``
+     - 56,058
+     - 35,103.7
+     - 8,460
+     - 32
+   * - ``u_admit``
+     - 50,014
+     - 7,031.5
+     - 7,199
+     - 2
+   * - ``u_merge``
+     - 46,596
+     - 6,375.3
+     - 6,723
+     - 0
+   * - ``u_egress``
+     - 17,168
+     - 4,089.9
+     - 1,918
+     - 8
+   * - ``u_reset_sync``
+     - 5
+     - 0.9
+     - 2
+     - 0
+   * - total
+     - 1,134,962
+     - 216,966.3
+     - 191,019
+     - 142
+
+The worst setup slack is 445.6 ps and no endpoint fails. The worst path is
+the CFT crossing time in the lanes' ``kgl_hitdet`` (``fraction_s4`` to
+``crossing_time_s5``, 28 cells, most of them a ripple OR chain). Next come
+the delay line bound in ``kgl_coinc`` (``u_delay.bound_s1``, 472.3 ps, 25
+cells) and the path from the head valid register in ``kgl_admit`` through
+``kgl_merge`` back into the buffer's next pointers (495.1 ps, 36 cells).
+The run took 93 minutes on a shared machine, and Yosys peaked at 2.9 GB.
+
+The hierarchy is kept as described above, so the 16 lanes are synthesized
+one by one. They come out between 40,986 and 41,703 cells, against 44,134
+for the lane synthesized on its own on the same commit. We have not traced
+that difference.
+
+Units at 16 blocks
+^^^^^^^^^^^^^^^^^^
+
+Each row was measured by ``make synth-unit KGL_UNIT=<unit>
+SYN_UNIT_BLOCKS=16``, and the lane by ``make synth-unit KGL_UNIT=kgl_lane``.
+The runs on 2ce43ae of ``kgl_admit`` and ``kgl_merge`` predate the flops
+column.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Cells
      - Area (um2)
+     - Flops
      - Macros
      - Worst setup slack (ps)
-     - Measured by
-   * - ``kgl_admit``
-     - 23,393
-     - 3,639
-     - 2
-     - 296.5
-     - ``make synth-unit KGL_UNIT=kgl_admit``
-   * - ``kgl_blockbuild``
-     - 31,490
-     - 11,133
-     - 8
-     - 243.9
-     - ``make synth-unit KGL_UNIT=kgl_blockbuild``
    * - ``kgl_lane``
-     - 41,077
-     - 7,555
+     - 2ce43ae
+     - 44,134
+     - 7,936.9
+     - 7,592
      - 6
-     - -3.0
-     - ``make synth-unit KGL_UNIT=kgl_lane``
+     - 254.9
+   * - ``kgl_lane``
+     - 074fb0d
+     - 46,816
+     - 8,294.2
+     - 7,806
+     - 6
+     - 531.4
+   * - ``kgl_blockbuild``
+     - 2ce43ae
+     - 56,996
+     - 35,386.8
+     - 8,690
+     - 32
+     - 157.5
+   * - ``kgl_blockbuild``
+     - c65f04a
+     - 56,369
+     - 35,330.5
+     - 8,691
+     - 32
+     - 157.5
+   * - ``kgl_admit``
+     - 2ce43ae
+     - 49,743
+     - 7,135.2
+     -
+     - 2
+     - 304.0
+   * - ``kgl_admit``
+     - c65f04a
+     - 48,590
+     - 7,043.7
+     - 7,197
+     - 2
+     - 304.0
    * - ``kgl_merge``
-     - 11,604
-     - 1,624
+     - 2ce43ae
+     - 49,443
+     - 6,647.0
+     -
      - 0
-     - 23.0
-     - ``make synth-unit KGL_UNIT=kgl_merge``
+     - -235.9
+   * - ``kgl_merge``
+     - 074fb0d
+     - 49,773
+     - 6,668.4
+     - 6,728
+     - 0
+     - 421.5
    * - ``kgl_coinc``
-     - 47,622
-     - 7,612
+     - 2ce43ae
+     - 149,859
+     - 20,213.6
+     - 19,095
      - 4
-     - 392.6
-     - ``make synth-unit KGL_UNIT=kgl_coinc``
-   * - ``kgl_ctrl``
-     - 44,434
-     - 6,605
-     - 0
-     - 946.3
-     - ``make synth-unit KGL_UNIT=kgl_ctrl``
+     - 387.3
+   * - ``kgl_coinc``
+     - c65f04a
+     - 152,096
+     - 20,467.7
+     - 19,085
+     - 4
+     - 465.9
    * - ``kgl_egress``
-     - 25,510
-     - 4,910
-     - 6
-     - 567.5
-     - ``make synth-unit KGL_UNIT=kgl_egress``
+     - 2ce43ae
+     - 18,372
+     - 4,212.9
+     - 1,938
+     - 8
+     - 369.5
+   * - ``kgl_egress``
+     - 1d36e1e
+     - 19,399
+     - 4,321.9
+     - 1,927
+     - 8
+     - 330.7
+   * - ``kgl_ctrl``
+     - 2ce43ae
+     - 167,167
+     - 23,785.1
+     - 31,358
+     - 0
+     - 613.0
+   * - ``kgl_ctrl``
+     - c65f04a
+     - 167,239
+     - 23,780.0
+     - 31,359
+     - 0
+     - 613.0
 
-The first ``kgl_lane`` run missed by 119.6 ps (75.7 ps on a later tree) on
-paths from the per-channel settings in ``ctrl_lane_cfg`` straight into the
-MWD, gain and CFT multiplies. The settings are now selected into a register
-one stage ahead of each multiply. The remaining 3.0 ps miss is on the
-effective hold-off in ``kgl_hitdet``, which clamps and compares the window
-fields in one stage, and three endpoints fail. Registering the three hold-off
-candidates before the maximum closes it in a trial, but that change is not in
-the design yet.
+The worst paths on the newest commit of each unit are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Start point and endpoint
+     - Cells
+   * - ``kgl_lane``
+     - ``ctrl_lane_cfg[430]`` to the read address of the ``u_mwd`` history
+       macro
+     - 19
+   * - ``kgl_blockbuild``
+     - ``lane_build_hit_valid[14]`` to ``build_ctrl_idle``, straight through
+     - 6
+   * - ``kgl_admit``
+     - ``ctrl_admit_horizon[0]`` to ``at_horizon_s7``
+     - 25
+   * - ``kgl_merge``
+     - ``ctrl_merge_horizon[0]`` to ``horizon_before_q[46]``
+     - 13
+   * - ``kgl_coinc``
+     - ``merge_coinc_progress[11]`` to the input skid of ``u_delayed``
+     - 19
+   * - ``kgl_egress``
+     - ``ctrl_egress_share_cfg[294]`` to ``u_snap_sched/deficit_q[58]``
+     - 19
+   * - ``kgl_ctrl``
+     - ``u_apb/apb_regs_wdata[4]`` to ``ctrl_lane_walk_data[4]``
+     - 3
+
+On 2ce43ae ``kgl_merge`` missed by 235.9 ps on the path from
+``admit_merge_head_valid`` through the pop arbiter to
+``merge_admit_pop_block`` (14 cells, 5 failing endpoints). Straight through
+a unit, a path has only the 444 ps left between the two port budgets. The
+pop outputs now come from flops, and the unit meets the clock. In the full
+chip the same path ran from register to register and met with 495.1 ps.
+On 2ce43ae the lane's worst path was the hold-off in ``kgl_hitdet``
+(``ctrl_lane_cfg[429]`` to ``heff_q[5]``, 20 cells). Its candidates are
+registered now.
+
+Units at 32 blocks
+^^^^^^^^^^^^^^^^^^
+
+The merge tree, the coincidence compare against every live window entry,
+the egress block scheduling and the counter banks grow with the block
+count, so we also time those units at 32 blocks. Each row was measured by
+``make synth-unit KGL_UNIT=<unit> SYN_UNIT_BLOCKS=32``, and ``kgl_admit``
+with ``SYN_MERGE_DEPTH=512`` as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Area (um2)
+     - Flops
+     - Macros
+     - Worst setup slack (ps)
+   * - ``kgl_merge``
+     - 2ce43ae
+     - 100,686
+     - 13,398.2
+     - 13,396
+     - 0
+     - -306.1
+   * - ``kgl_merge``
+     - 074fb0d
+     - 100,629
+     - 13,401.6
+     - 13,402
+     - 0
+     - 463.7
+   * - ``kgl_coinc``
+     - c65f04a
+     - 304,747
+     - 39,086.4
+     - 36,761
+     - 4
+     - 368.7
+   * - ``kgl_egress``
+     - 1d36e1e
+     - 29,436
+     - 6,022.1
+     - 2,531
+     - 10
+     - 161.0
+   * - ``kgl_ctrl``
+     - 2ce43ae
+     - 325,745
+     - 46,386.9
+     - 61,374
+     - 0
+     - 87.8
+   * - ``kgl_ctrl``
+     - c65f04a
+     - 325,899
+     - 46,394.5
+     - 61,375
+     - 0
+     - 87.8
+   * - ``kgl_admit`` (merge depth 512)
+     - c65f04a
+     - 116,530
+     - 17,443.7
+     - 16,419
+     - 8
+     - 276.9
+
+The worst paths are the merge horizon compare (``ctrl_merge_horizon[1]`` to
+``horizon_before_q[47]``, 14 cells), the delayed window's progress delay in
+``kgl_coinc`` (``u_delayed/u_in_skid.out_data[1]`` to
+``progress_delay_q[0][53]``, 28 cells), the snapshot deficit in
+``kgl_egress`` (``ctrl_egress_share_cfg[524]`` to
+``u_snap_sched/deficit_q[70]``, 23 cells) and the pop block into the
+admission buffer's chain heads (``merge_admit_pop_block[0]`` to
+``u_buffer/chain_first_q[21]``, 21 cells). ``kgl_ctrl`` is discussed below.
+
+Two units did not synthesize at 32 blocks on 2ce43ae. In ``kgl_coinc`` Yosys
+inferred the delayed window's entry arrays as memories of up to 6,336 bits,
+which the flow refuses above 4,096 bits. The arrays are packed vectors now.
+In ``kgl_egress`` Yosys took the snapshot scheduler's 5-bit pointer for a
+state machine whose control inputs include all 32 bits of its pick vector,
+and FSM extraction ran for more than 20 minutes before we stopped it. Both
+scheduler pointers now carry ``fsm_encoding = "none"``, and the run takes
+about four minutes. At 32 blocks
+``kgl_merge`` on 2ce43ae missed by 306.1 ps on the same pop path as at 16
+blocks.
+
+Lane sample width
+^^^^^^^^^^^^^^^^^
+
+The lane has no block count, so these runs leave ``SYN_UNIT_BLOCKS`` at its
+default. Each was measured by ``make synth-unit KGL_UNIT=kgl_lane
+SYN_SAMPLE_WIDTH=<width>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sample width
+     - Commit
+     - Cells
+     - Area (um2)
+     - Flops
+     - Macros
+     - Worst setup slack (ps)
+   * - 12
+     - 2ce43ae
+     - 42,213
+     - 7,382.4
+     - 7,292
+     - 5
+     - 363.2
+   * - 14
+     - 2ce43ae
+     - 44,134
+     - 7,936.9
+     - 7,592
+     - 6
+     - 254.9
+   * - 12
+     - c65f04a
+     - 44,600
+     - 7,696.3
+     - 7,486
+     - 5
+     - 569.3
+   * - 14
+     - 074fb0d
+     - 46,816
+     - 8,294.2
+     - 7,806
+     - 6
+     - 531.4
+   * - 14
+     - ecfdc77
+     - 46,947
+     - 8,309.7
+     - 7,809
+     - 6
+     - 540.1
+   * - 16
+     - c65f04a
+     - 49,768
+     - 8,693.1
+     - 8,126
+     - 6
+     - 508.8
+
+The run on ecfdc77 adds a later change to the dead-time count in
+``kgl_hitdet``. On the newer commits
+the worst path at every width runs from the per-block settings into the
+address or read enable of the ``u_mwd`` history macro (15 to 19 cells).
+
+What ``kgl_ctrl`` is made of
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``kgl_ctrl`` is the largest shared unit of the chip, and it grows by about
+10,000 cells per block (47,282 cells at 4 blocks and 167,239 at 16 on
+c65f04a). Nearly all of it is per-block state, as the split of the 16-block
+run on 2ce43ae shows (``make synth-unit KGL_UNIT=kgl_ctrl
+SYN_UNIT_BLOCKS=16``). On c65f04a no instance differs from it by more than
+101 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Contents
+     - Cells
+     - Area (um2)
+     - Flops
+   * - ``g_block[*].u_block`` (16)
+     - shadow and active configuration copies
+     - 78,530
+     - 11,443
+     - 16,480
+   * - ``u_counters``
+     - event counters and their word select
+     - 53,796
+     - 7,497
+     - 8,737
+   * - ``u_frame``
+     - frame mark counter copies
+     - 22,536
+     - 3,209
+     - 4,322
+   * - ``u_regs``
+     - global registers and pair map
+     - 4,845
+     - 672
+     - 824
+   * - ``u_apb``
+     - APB protocol, decode and final read select
+     - 3,645
+     - 547
+     - 697
+   * - ``kgl_ctrl``
+     - its own logic
+     - 2,217
+     - 189
+     - 17
+   * - ``u_time``
+     - time base
+     - 1,590
+     - 228
+     - 281
+   * - total
+     -
+     - 167,167
+     - 23,785
+     - 31,358
+
+Each ``u_block`` holds 1,030 flops, and 900 of them are the shadow and
+active ``kgl_lane_cfg_t`` (450 bits each, 336 of which are the settings of
+the four channels). ``u_counters`` holds 16 words of 32 bits per block, with
+nine incrementers of its own per block and three shared event banks.
+``u_frame`` keeps two copies of four 32-bit counters per block, one for the
+mark the egress is sending and one for a boundary that arrives meanwhile.
+The APB read multiplexer is spread out. Its first stage sits in every
+``u_block`` and in ``u_counters``, and only the final select is in ``u_apb``,
+which is why ``u_apb`` is small.
+
+At 32 blocks the unit doubles to about 326,000 cells and 61,375 flops on
+either commit. Its worst path (87.8 ps) is the write data register in ``u_apb`` driving 260
+loads through one ``INVx1`` on its way to ``ctrl_lane_walk_data``. That net
+crosses the module boundary unbuffered, which is the pessimism described
+under Running, and at 16 blocks the same path has 613.0 ps.
 
 Not yet run
 -----------
 
-``make synth`` of the full chip and ``make pnr`` have not completed.
+- ``make pnr`` has not been run on any unit, so no figure here is from a
+  layout, and the port delays counted from a reference flop have not been
+  checked after clock tree synthesis.
+- ``make synth`` has completed on 2ce43ae only. A full chip on a later
+  commit has not completed. The unit runs above cover the changes since.
+- Synthesis is timed at the slow corner only. The fast corner and hold are
+  checked only in the layout runs.
+- ``kgl_blockbuild`` has not been synthesized at 32 blocks, and
+  ``kgl_admit`` at 32 blocks only with a merge depth of 512.
