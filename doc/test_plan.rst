@@ -70,7 +70,11 @@ order. A record the chip leaves out or adds is reported on its own, by the
 time of the later single, so the rest of the stream is still compared.
 Singles-list packets must match per block and in order, where an entry
 the chip dropped is skipped. Frame marks are checked for their structure and
-rising numbers. Packets of different classes may come in any order.
+rising numbers, and each mark's number must be one of the model's boundaries
+(numbers the chip merged are skipped). The boundary time and the counts in a
+mark are not compared. The time differs from the model by one sample in some
+runs, because the specification does not say which instant of the run-bit
+write starts the frame count. Packets of different classes may come in any order.
 
 Counters read at the end of a run must equal the model's, with these
 exceptions. Where the model marks a block's buffer split as uncertain, only
@@ -493,6 +497,15 @@ figures:
      - Requirement
      - Measured
      - Run
+   * - largest deviation of a block's snapshot share from its weight share,
+       block 0 at 3 and the others at 2
+     - at most 5%
+     - 0.05% (1,002 to 1,503 snapshots per block in 5.85 ms)
+     - ``make target3``
+   * - the same, weights 1 to 8 over blocks 0 to 7 and again over 8 to 15
+     - at most 5%
+     - 0.31% (1,000 to 7,992 snapshots per block in 25.4 ms)
+     - ``make target3``
    * - pulse rate on the flooded block, 200,000 instants
      - 20 M/s
      - 20.15 M/s (35,816 pulses)
