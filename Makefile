@@ -104,9 +104,7 @@ MODEL_CHECKS := model-check wavegen-check target1
 SEEDS ?= 1 2 3
 
 # Failing tests kept in the suite, by top module name (see the README)
-KNOWN_FAILS ?= tb_kgl_lane_random tb_kgl_top_reset tb_kgl_top_chain tb_kgl_top_pairs \
-  tb_kgl_top_time tb_kgl_top_static tb_kgl_top_target2 tb_kgl_top_backlog \
-  tb_kgl_top_holdoff32 tb_kgl_top_sweep_small
+KNOWN_FAILS ?=
 TEST_TIMEOUT ?= 1200
 
 $(foreach test,$(TESTS),$(eval TEST_DIR_$(notdir $(test)) := $(test)))
@@ -236,10 +234,10 @@ $(BUILD)/formal/%.pass: dv/formal/%.sby FORCE
 # Planted faults from dv/mutants/mutants.tsv, each on a copy of the tree. Only
 # the rows whose test passes on the product run in CI; the others wait for it.
 MUTANT_TESTS ?= kgl_fifo kgl_skid kgl_rr_arb kgl_ram_1r1w kgl_ram_1rw kgl_reset_sync \
-  kgl_merge kgl_coinc kgl_lane kgl_top_reset kgl_top_chain
+  kgl_merge kgl_coinc kgl_lane kgl_top_reset kgl_top_chain kgl_top_snapshot
 
-# Survivors waived with a reason in the README
-MUTANT_KNOWN ?= M06 M26
+# Survivors listed in the README, waived or waiting for a new test
+MUTANT_KNOWN ?= M05 M06 M09 M21 M23 M26 M28 M29
 
 mutants:
 	@MUTANT_WORK=$(abspath $(BUILD))/mutants MUTANT_TESTS="$(MUTANT_TESTS)" \

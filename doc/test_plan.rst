@@ -30,7 +30,8 @@ first cycle after reset as ``doc/interface.rst`` defines it.
      - Setup and access phases from a request queue, back to back when requests
        wait. It checks that ``pready`` comes in the third access cycle (a
        ``TABLE_DATA`` access within 64 cycles) and compares ``pslverr`` and the
-       read data with the model.
+       read data with the model. The read data must be 0 when a write or an
+       access with ``pslverr`` completes.
    * - register sequences
      - C code that includes ``sw/include/kgl_regs.h`` builds every access of a
        named sequence (``blocks``, ``coinc``, ``tables``, ``errors``,
@@ -118,7 +119,9 @@ Tests
      - The full chain of blocks 0 and 15 with walk, position and calibration
        tables (one crystal in 16 disabled), an amplitude sweep from 5% to 95%
        of full scale, singles list and prompt pairs against the model, and
-       the accounting identity.
+       the accounting identity. Block 15 has a token bucket of depth 2 that
+       refills about 0.6 tokens per pulse, so it must lose singles to
+       admission, and a coarse offset of -37/64 sample.
      - 8 (apply), R6
    * - ``kgl_top_pairs``
      - 16, 14, 128

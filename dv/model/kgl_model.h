@@ -378,6 +378,7 @@ struct kgl_model {
     uint32_t frame_instants;
     uint32_t frame_number;
     int frames_started;
+    struct kgl_fifo frame_numbers;
 
     struct kgl_model_global_config global;
     struct kgl_model_lane_input lane[KGL_MODEL_MAX_BLOCKS];

@@ -602,6 +602,7 @@ struct kgl_model *kgl_model_new(int num_blocks, int sample_width, int merge_dept
         kgl_fifo_init(&block->singles_list, sizeof(struct kgl_model_single));
         kgl_fifo_init(&block->snapshots, sizeof(struct kgl_model_packet));
     }
+    kgl_fifo_init(&model->frame_numbers, sizeof(uint32_t));
     kgl_back_init(model);
     kgl_model_reset(model);
     return model;
@@ -620,6 +621,7 @@ void kgl_model_free(struct kgl_model *model)
         kgl_fifo_free(&model->block[b].singles_list);
         kgl_fifo_free(&model->block[b].snapshots);
     }
+    kgl_fifo_free(&model->frame_numbers);
     kgl_back_free(model);
     kgl_checker_free(model);
     free(model);
@@ -636,6 +638,7 @@ void kgl_model_reset(struct kgl_model *model)
     model->frame_instants = 0;
     model->frame_number = 0;
     model->frames_started = 0;
+    kgl_fifo_clear(&model->frame_numbers);
     kgl_model_global_reset_config(&model->global);
     memset(model->lane, 0, sizeof model->lane);
     memset(model->warning, 0, sizeof model->warning);
@@ -771,6 +774,7 @@ static void time_base_instant(struct kgl_model *model)
         if (model->frames_started)
             model->frame_number++;
         model->frames_started = 1;
+        *(uint32_t *)kgl_fifo_push(&model->frame_numbers) = model->frame_number;
         for (b = 0; b < model->num_blocks; b++)
             model->block[b].boundary = 1;
     }

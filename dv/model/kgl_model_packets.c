@@ -494,6 +494,7 @@ static void check_frame(struct kgl_model *model, struct kgl_checker *checker,
 {
     uint32_t number = (uint32_t)(packet->beat[0] & 0xFFFFFFFFu);
     int status = kgl_model_check_frame_mark(packet, model->num_blocks);
+    int found = 0;
 
     if (status != 0) {
         report(checker, "frame mark: malformed (%d), header 0x%016llx", status,
@@ -503,6 +504,16 @@ static void check_frame(struct kgl_model *model, struct kgl_checker *checker,
     /* numbers restart at 0 with every run, and merged boundaries skip numbers */
     if (checker->has_frame && number != 0 && number <= checker->last_frame)
         report(checker, "frame mark: number %u after %u", number, checker->last_frame);
+
+    /* The mark must name one of the model's boundaries, and those it skipped
+     * were merged into it. Its time is not compared, because the rule for the
+     * first instant of a run leaves the boundary free by one sample. */
+    while (model->frame_numbers.count > 0 && !found) {
+        found = *(const uint32_t *)kgl_fifo_at(&model->frame_numbers, 0) == number;
+        kgl_fifo_pop(&model->frame_numbers);
+    }
+    if (!found)
+        report(checker, "frame mark %u: no such boundary in the model", number);
     checker->has_frame = 1;
     checker->last_frame = number;
     checker->matched[KGL_CLASS_FRAME][0]++;

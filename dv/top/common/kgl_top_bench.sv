@@ -390,6 +390,10 @@ module kgl_top_bench
     end
     result_rtl_error[slot] = int'(apb_pslverr);
     result_rtl_data[slot] = int'(apb_prdata);
+    if ((apb_current.kind == ACCESS_WRITE || apb_pslverr) && apb_prdata != '0) begin
+      error($sformatf("access to %04h completed with prdata %08h, expected 0",
+                      apb_current.address, apb_prdata));
+    end
     result_model_error[slot] = model_error;
     result_model_data[slot] = model_data;
 

@@ -13,6 +13,7 @@ module tb_kgl_top_chain #(
   // Depth 2 and about 0.6 tokens per sweep pulse, so the last block loses
   // some singles to admission
   localparam int LAST_BLOCK_TOKEN = (2 << 16) | 100;
+  localparam int LAST_COARSE_OFFSET = -37;
   localparam int SETTLE_CYCLES = 4000;
   localparam int SWEEP_INSTANTS = 15_200;
   localparam longint unsigned CYCLE_LIMIT = 400_000;
@@ -42,6 +43,7 @@ module tb_kgl_top_chain #(
     void'(kgl_seq_set("disabled_crystal", DISABLED_RESIDUE));
     void'(kgl_seq_set("frame_period", 2048));
     void'(kgl_seq_set_block(LAST, "token", LAST_BLOCK_TOKEN));
+    void'(kgl_seq_set_block(LAST, "coarse_offset", LAST_COARSE_OFFSET));
     u_bench.run_sequence("tables");
     u_bench.run_sequence("table_spot_check");
     u_bench.run_sequence("coinc");
