@@ -41,8 +41,8 @@ themselves.
      - medium
      - Heff is at most 192 instants, and ``doc/design.rst`` gives the latency
        budget.
-     - failing: ``tb_kgl_top_holdoff32`` (32 blocks, longest hold-off, no late
-       drop); the budget is in ``doc/design.rst``
+     - ``tb_kgl_top_holdoff32`` (32 blocks, longest hold-off, no late drop);
+       the budget is in ``doc/design.rst``
    * - 4
      - During a head refill the merge releases another block's later single
        first, or releases a head twice.
@@ -66,15 +66,16 @@ themselves.
      - high
      - Replaced by R3: the ring never stops, and snapshots are copied into a
        packet buffer. A snapshot never spans a clear.
-     - planned: snapshot run checked against the generator
+     - ``tb_kgl_top_snapshot`` (every snapshot compared with the model per
+       block, with link stalls)
    * - 7
      - A sync that loads the time base with singles in flight makes them look
        far in the future.
      - high
      - Sync only with the run bit clear and the chip idle, otherwise counted
        and ignored.
-     - failing: ``tb_kgl_top_time`` (syncs during a run, with singles in
-       flight, and idle)
+     - ``tb_kgl_top_time`` (syncs during a run, with singles in flight, and
+       idle)
    * - 8
      - A missed sample or a window change leaves the running sums wrong for
        good.
@@ -87,28 +88,27 @@ themselves.
      - high
      - Coincidence settings and coarse offsets are run-static and refused
        with ``pslverr`` during a run.
-     - failing: ``tb_kgl_top_static`` (its refused writes leave the output
-       identical, but its first run still differs from the model)
+     - ``tb_kgl_top_static`` (its refused writes leave the output identical)
    * - 10
      - A coarse offset change at a commit puts a block's new singles behind
        its old ones in the buffer.
      - medium
      - Covered by the run-static rule of 9.
-     - failing: ``tb_kgl_top_static`` includes a coarse offset
+     - ``tb_kgl_top_static`` includes a coarse offset
    * - 11
      - Singles-list and snapshot drops were counted in the accounting sum as
        well as the singles themselves.
      - medium
      - Accepted means written into the buffer. Output drops are reconciled
        separately.
-     - failing: ``tb_kgl_top_target2`` (identity per block, throttled link)
+     - ``tb_kgl_top_target2`` (identity per block, throttled link)
    * - 12
      - A 4-block layout is well over 40,000 cells.
      - low
      - ``make pnr`` runs unit by unit from a 4-block configuration and
        ``make synth`` times the full chip.
-     - ``make synth-unit`` for every unit at 4 blocks; ``make synth`` of
-       the full chip is planned
+     - ``make synth-unit`` for every unit and ``make synth`` of the full
+       chip; ``make pnr`` is planned
    * - R1
      - A pulse late in busy (38 of H = 40, m = 32, d = 4) does not extend
        busy, and the next pulse at 44 opens a hit whose pick still contains
@@ -133,21 +133,20 @@ themselves.
      - high
      - The ring keeps running and snapshots are copied into a 256-word packet
        buffer per block.
-     - planned: target-3 run with unequal weights
+     - ``make target3`` (two weight sets, 1,000 snapshots per block)
    * - R4
      - The time base phase was free against the lane tags, so a block's time
        could move by one sample after each reset.
      - medium
      - An accepted sync restarts the phase as well as loading the count, and
        sync must be in a fixed relation with the channel-0 tags.
-     - failing: ``tb_kgl_top_time`` (skewed lanes and syncs)
+     - ``tb_kgl_top_time`` (skewed lanes and syncs)
    * - R5
      - A run-static write just after the run bit clears changes D or an
        offset while singles are still in flight.
      - high
      - Run-static writes need the run bit clear and the chip idle.
-     - failing: ``tb_kgl_top_static`` (its refused writes leave the output
-       identical, but its first run still differs from the model)
+     - ``tb_kgl_top_static`` (its refused writes leave the output identical)
    * - R6
      - A hit with no qualified channel, or no crossing on its timing channel,
        had neither a time nor a counter.
@@ -166,8 +165,8 @@ themselves.
        deconvolution step over two instants, which has no term from the end
        of an earlier response.
      - ``tb_kgl_lane`` cases ``pairs_m_single`` and ``pairs_m_double``
-       (offsets m - 4 to m + 4, ratios 1:1, 4:1 and 1:4). Still failing:
-       ``tb_kgl_top_target2``, listed as a known issue
+       (offsets m - 4 to m + 4, ratios 1:1, 4:1 and 1:4) and
+       ``tb_kgl_top_target2``
    * - R8
      - The double-MWD response is bipolar, and its recovery from the negative
        lobe is a rising edge of ``F`` that counted as a second arrival, so
