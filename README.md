@@ -146,7 +146,7 @@ built yet.
   cycle, which a RAM port cannot do without a change of the specification.
 - `make synth` of the full chip has completed only on commit 2ce43ae, which
   predates the new arrival detector, the merge pop register and the other
-  changes of the units. A run on the current RTL was started but has not
+  changes of the units. A run on the current RTL was stopped before it
   finished. Every unit has been synthesized on RTL equal to the current one.
   The hierarchy is kept, but slang gives every instance a module
   of its own, so the 16 lanes are synthesized one by one rather than once.
