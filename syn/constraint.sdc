@@ -14,13 +14,23 @@ set output_delay_min -20
 # insertion delay. Counted from the ideal edge, every port to register path
 # would need hold buffers worth the whole insertion delay once the tree is
 # built. While the clock is ideal the reference changes nothing. We skip the
-# RAM macros, whose clock pins can sit at another latency.
+# RAM macros, whose clock pins can sit at another latency. We take the flop
+# with the lowest name, without escapes, so that the flow and the sign-off
+# run on the flat routed netlist pick the same one.
 set reference ""
+set reference_name ""
 foreach pin [all_registers -clock_pins] {
-  if {![string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
-    set reference $pin
-    break
+  if {[string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    continue
   }
+  set name [string map {\\ ""} [get_full_name $pin]]
+  if {$reference eq "" || [string compare $name $reference_name] < 0} {
+    set reference $pin
+    set reference_name $name
+  }
+}
+if {$reference eq ""} {
+  error "constraint.sdc: no flop to count port delays from"
 }
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -reference_pin $reference -max $input_delay_max $data_inputs

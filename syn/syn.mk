@@ -8,45 +8,54 @@ SYN_TOP_BLOCKS := 16
 SYN_UNIT_BLOCKS ?= 4
 SYN_SAMPLE_WIDTH ?= 14
 SYN_MERGE_DEPTH ?= 128
-PNR_UNITS ?= kgl_lane kgl_blockbuild kgl_admit kgl_merge kgl_coinc kgl_egress kgl_ctrl
 NUM_CORES ?= $(shell nproc)
 STA ?= sta
 
+# Layout runs at the smallest legal build, smallest unit first
+PNR_UNITS ?= kgl_merge kgl_admit kgl_egress kgl_blockbuild kgl_lane kgl_ctrl kgl_coinc
+PNR_BLOCKS ?= 4
+PNR_SAMPLE_WIDTH ?= 12
+PNR_MERGE_DEPTH ?= 64
+
 syn_need_flow = $(if $(FLOW_HOME),,$(error FLOW_HOME is not set))
 
-# $(1) unit, $(2) block count, $(3) work folder. Layouts have a folder of
-# their own, so that a synthesis run never cleans up under a running layout.
+# $(1) unit, $(2) blocks, $(3) sample width, $(4) merge depth, $(5) work
+# folder. Layouts have a folder of their own, so that a synthesis run never
+# cleans up under a running layout.
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG) \
-  WORK_HOME=$(3) KGL_UNIT=$(1) KGL_NUM_BLOCKS=$(2) KGL_SAMPLE_WIDTH=$(SYN_SAMPLE_WIDTH) \
-  KGL_MERGE_DEPTH=$(SYN_MERGE_DEPTH) NUM_CORES=$(NUM_CORES) TMPDIR=/tmp
-syn_log = $(SYN_BUILD)/$(1)_b$(2)_w$(SYN_SAMPLE_WIDTH)_d$(SYN_MERGE_DEPTH).log
+  WORK_HOME=$(5) KGL_UNIT=$(1) KGL_NUM_BLOCKS=$(2) KGL_SAMPLE_WIDTH=$(3) \
+  KGL_MERGE_DEPTH=$(4) NUM_CORES=$(NUM_CORES) TMPDIR=/tmp
+syn_name = $(1)_b$(2)_w$(3)_d$(4)
 
-# $(1) unit, $(2) block count, $(3) work folder, $(4) flow variable; shell
-# text that prints its value
-syn_var = $$($(call syn_flow,$(1),$(2),$(3)) -s print-$(4) | sed -n 's/^$(4): //p')
+# Arguments as for syn_flow, then $(6) flow variable; shell text that
+# prints its value
+syn_var = $$($(call syn_flow,$(1),$(2),$(3),$(4),$(5)) -s print-$(6) | sed -n 's/^$(6): //p')
 
-# $(1) unit, $(2) block count, $(3) work folder, $(4) corner, $(5) netlist
-# stem, $(6) read its SPEF if set
+# Arguments as for syn_flow, then $(6) corner, $(7) netlist stem, $(8) read
+# its SPEF if set
 define syn_sta
-results=$(call syn_var,$(1),$(2),$(3),RESULTS_DIR) && \
-reports=$(call syn_var,$(1),$(2),$(3),REPORTS_DIR) && \
-KGL_TOP=$(1) KGL_NETLIST=$$results/$(5).v KGL_SDC=$(SYN_SDC) KGL_CORNER=$(4) \
-  KGL_LIBS="$(call syn_var,$(1),$(2),$(3),$(4)_LIB_FILES)" \
-  KGL_REPORT=$$reports/sta_$(5)_$(4).rpt $(if $(6),KGL_SPEF=$$results/$(5).spef) \
+results=$(call syn_var,$(1),$(2),$(3),$(4),$(5),RESULTS_DIR) && \
+reports=$(call syn_var,$(1),$(2),$(3),$(4),$(5),REPORTS_DIR) && \
+KGL_TOP=$(1) KGL_NETLIST=$$results/$(7).v KGL_SDC=$(SYN_SDC) KGL_CORNER=$(6) \
+  KGL_LIBS="$(call syn_var,$(1),$(2),$(3),$(4),$(5),$(6)_LIB_FILES)" \
+  KGL_REPORT=$$reports/sta_$(7)_$(6).rpt $(if $(8),KGL_SPEF=$$results/$(7).spef) \
   $(STA) -no_splash -exit syn/sta.tcl
 endef
 
-# $(1) unit, $(2) block count; fresh synthesis, then timing at the slow corner
+# $(1) unit, $(2) blocks; fresh synthesis, then timing at the slow corner
+syn_unit_flow = $(call syn_flow,$(1),$(2),$(SYN_SAMPLE_WIDTH),$(SYN_MERGE_DEPTH),$(SYN_BUILD))
+syn_log = $(SYN_BUILD)/$(call syn_name,$(1),$(2),$(SYN_SAMPLE_WIDTH),$(SYN_MERGE_DEPTH)).log
 define syn_unit
 @mkdir -p $(SYN_BUILD)
 @echo "synthesizing $(1) with $(2) blocks, $(SYN_SAMPLE_WIDTH)-bit samples and merge depth $(SYN_MERGE_DEPTH), log in $(call syn_log,$(1),$(2))"
-@{ $(call syn_flow,$(1),$(2),$(SYN_BUILD)) clean_synth && \
-  $(call syn_flow,$(1),$(2),$(SYN_BUILD)) synth; } > $(call syn_log,$(1),$(2)) 2>&1
-@set -o pipefail; $(call syn_sta,$(1),$(2),$(SYN_BUILD),WC,1_2_yosys) | \
+@{ $(call syn_unit_flow,$(1),$(2)) clean_synth && \
+  $(call syn_unit_flow,$(1),$(2)) synth; } > $(call syn_log,$(1),$(2)) 2>&1
+@set -o pipefail; \
+  $(call syn_sta,$(1),$(2),$(SYN_SAMPLE_WIDTH),$(SYN_MERGE_DEPTH),$(SYN_BUILD),WC,1_2_yosys) | \
   tee -a $(call syn_log,$(1),$(2))
 endef
 
-.PHONY: synth synth-unit pnr
+.PHONY: synth synth-unit pnr pnr-reset
 
 synth:
 	$(syn_need_flow)
@@ -58,24 +67,57 @@ synth-unit:
 	$(call syn_unit,$(KGL_UNIT),$(SYN_UNIT_BLOCKS))
 
 # Layout runs one unit at a time, because each takes hours and many GB
-PNR_STAMPS := $(foreach unit,$(PNR_UNITS),$(SYN_BUILD)/pnr/$(unit).ok)
-PNR_ITEMS := $(foreach unit,$(PNR_UNITS),$(SYN_BUILD)/pnr/$(unit).ok:$(unit))
+PNR_DIR := $(SYN_BUILD)/pnr
+PNR_SUFFIX := b$(PNR_BLOCKS)_w$(PNR_SAMPLE_WIDTH)_d$(PNR_MERGE_DEPTH)
+PNR_STAMPS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)_$(PNR_SUFFIX).ok)
+PNR_ITEMS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)_$(PNR_SUFFIX).ok:$(unit)_$(PNR_SUFFIX))
+pnr_flow = $(call syn_flow,$(1),$(PNR_BLOCKS),$(PNR_SAMPLE_WIDTH),$(PNR_MERGE_DEPTH),$(PNR_DIR))
+pnr_var = $(call syn_var,$(1),$(PNR_BLOCKS),$(PNR_SAMPLE_WIDTH),$(PNR_MERGE_DEPTH),$(PNR_DIR),$(2))
+pnr_sta = $(call syn_sta,$(1),$(PNR_BLOCKS),$(PNR_SAMPLE_WIDTH),$(PNR_MERGE_DEPTH),$(PNR_DIR),$(2),6_final,spef)
 
 pnr:
 	$(syn_need_flow)
-	@mkdir -p $(SYN_BUILD)/pnr
+	@mkdir -p $(PNR_DIR)
 	@rm -f $(PNR_STAMPS)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j1 $(PNR_STAMPS) || true
 	@$(call summarize,pnr,$(PNR_ITEMS),pnr: %d passed$(comma) %d failed)
 
-# Full flow, then no router DRC violation and no negative slack at either corner
-$(SYN_BUILD)/pnr/%.ok: FORCE
+# Full flow, then no router DRC violation and no negative slack at either
+# corner. The flow itself stops on a net that is left unrouted.
+$(PNR_DIR)/%_$(PNR_SUFFIX).ok: FORCE
 	@rm -f $@
-	@echo "layout of $* with $(SYN_UNIT_BLOCKS) blocks, log in $(@D)/$*.log"
-	@{ $(call syn_flow,$*,$(SYN_UNIT_BLOCKS),$(@D)) clean_all && \
-	  $(call syn_flow,$*,$(SYN_UNIT_BLOCKS),$(@D)) finish && \
-	  drc=$(call syn_var,$*,$(SYN_UNIT_BLOCKS),$(@D),REPORTS_DIR)/5_route_drc.rpt && \
-	  test -f $$drc && ! grep -q 'violation type' $$drc && \
-	  $(call syn_sta,$*,$(SYN_UNIT_BLOCKS),$(@D),WC,6_final,spef) && \
-	  $(call syn_sta,$*,$(SYN_UNIT_BLOCKS),$(@D),BC,6_final,spef); } > $(@D)/$*.log 2>&1
+	@echo "layout of $* at $(PNR_SUFFIX), log in $(@D)/$*_$(PNR_SUFFIX).log"
+	@{ start=$$(date +%s) && \
+	  $(call pnr_flow,$*) clean_all && \
+	  $(call pnr_flow,$*) finish && \
+	  echo "flow finished after $$(( $$(date +%s) - start )) s" && \
+	  drc=$(call pnr_var,$*,REPORTS_DIR)/5_route_drc.rpt && \
+	  test -f $$drc && \
+	  echo "router DRC violations: $$(grep -c 'violation type' $$drc)" && \
+	  ! grep -q 'violation type' $$drc && \
+	  $(call pnr_sta,$*,WC) && \
+	  $(call pnr_sta,$*,BC); } > $(@D)/$*_$(PNR_SUFFIX).log 2>&1
 	@touch $@
+
+# Reset from an unknown state, on the routed kgl_merge netlist in Icarus with
+# the platform cell models. Macro models are not needed for this unit.
+IVERILOG ?= iverilog
+VVP ?= vvp
+PNR_RESET_DIR := $(PNR_DIR)/reset
+ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+pnr-reset:
+	$(syn_need_flow)
+	@mkdir -p $(PNR_RESET_DIR)
+	@rm -f $(PNR_RESET_DIR)/kgl_merge_$(PNR_SUFFIX).ok
+	@netlist=$(call pnr_var,kgl_merge,RESULTS_DIR)/6_final.v && \
+	  { test -f $$netlist || { echo "pnr-reset: no routed netlist $$netlist"; exit 1; }; } && \
+	  $(IVERILOG) -g2012 -o $(PNR_RESET_DIR)/kgl_merge.vvp -s kgl_merge_reset_tb \
+	    -Pkgl_merge_reset_tb.NUM_BLOCKS=$(PNR_BLOCKS) syn/kgl_merge_reset_tb.sv $$netlist \
+	    $(ASAP7_CELL_MODELS) > $(PNR_RESET_DIR)/kgl_merge_compile.log 2>&1 || \
+	  { cat $(PNR_RESET_DIR)/kgl_merge_compile.log; exit 1; }
+	@set -o pipefail; $(VVP) -n $(PNR_RESET_DIR)/kgl_merge.vvp | \
+	  tee $(PNR_RESET_DIR)/kgl_merge_$(PNR_SUFFIX).log
+	@grep -q '^PASS' $(PNR_RESET_DIR)/kgl_merge_$(PNR_SUFFIX).log
+	@touch $(PNR_RESET_DIR)/kgl_merge_$(PNR_SUFFIX).ok
