@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs the planted faults of mutants.tsv, each on its own copy of the tree.
+# Runs the planted faults of mutants.tsv, each on its own copy of the tree,
+# and proves the rows that name a proof equivalent to the product.
 # Usage: run.sh [ID ...]
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -10,10 +11,20 @@ mkdir -p "$work"
 results="$work/results.txt"
 
 # A build error or a wall-clock time-out is never a kill. The testbench's own
-# cycle watchdog fails the run, and that is a kill.
+# cycle watchdog fails the run, and that is a kill. A row whose test column
+# reads sby:NAME is proved equivalent by dv/formal/equiv/NAME.sby instead.
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy="$work/$id"
+  if [[ "$test" == sby:* ]]; then
+    local proof_log="$work/$id.proof"
+    if EQUIV_WORK="$work/$id" dv/formal/equiv/run.sh "$id" "${test#sby:}" > "$proof_log" 2>&1; then
+      grep '^PROVED' "$proof_log"
+    else
+      echo "NOT-RUN $id proof failed: $(tail -n 1 "$proof_log")"
+    fi
+    return
+  fi
   local log="$copy/build/sim/$test/seed1.log"
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -50,7 +61,7 @@ selected=" ${MUTANT_TESTS:-} "
 : > "$work/waiting.txt"
 grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind old new test; do
   if [ $# -gt 0 ] && [[ "$wanted" != *" $id "* ]]; then continue; fi
-  if [ -n "${MUTANT_TESTS:-}" ] && [[ "$selected" != *" $test "* ]]; then
+  if [ -n "${MUTANT_TESTS:-}" ] && [[ "$test" != sby:* ]] && [[ "$selected" != *" $test "* ]]; then
     echo "NOT-RUN $id test not passing yet: $test" >> "$work/waiting.txt"
     continue
   fi
@@ -76,19 +87,20 @@ for id in $survivors; do
     unexpected=$((unexpected + 1))
   fi
 done
+proved=$(grep -c '^PROVED' "$results")
 not_run=$(grep -c '^NOT-RUN' "$results")
 reasons=""
-for reason in "test not passing yet" "line gone" "build error" "time-out" "no log"; do
+for reason in "test not passing yet" "line gone" "build error" "time-out" "no log" "proof failed"; do
   ids=$(ids_of "^NOT-RUN [^ ]* $reason")
   [ -z "$ids" ] || reasons+="; $reason: $ids"
 done
 line="mutants: $killed killed, $survived survived"
 [ -z "$survivor_names" ] || line+=" (${survivor_names#, })"
-line+=", $not_run not run"
+line+=", $proved proved equivalent, $not_run not run"
 [ -z "$reasons" ] || line+=" (${reasons#; })"
 echo "$line"
 
 # Rows waiting for their test are listed as known issues. Everything else
 # that did not end in a kill or a known survivor fails the run.
-broken=$(grep -c '^NOT-RUN [^ ]* \(line gone\|build error\|time-out\|no log\)' "$results")
+broken=$(grep -c '^NOT-RUN [^ ]* \(line gone\|build error\|time-out\|no log\|proof failed\)' "$results")
 [ "$unexpected" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$killed" -gt 0 ]
