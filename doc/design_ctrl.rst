@@ -140,9 +140,10 @@ nothing, because only a commit may move the shadow. ``COMMIT``,
 write until its apply.
 
 Commit slots come from the time base, one cycle after a count step. At a
-frame boundary the slot is taken, and while ``CTRL.RUN`` is clear or
-``FRAME_PERIOD`` is 0 every count step is a slot. The offer drops as soon as
-the ack arrives.
+frame boundary the slot is taken, and every count step is a slot when
+``CTRL.RUN`` is clear or ``FRAME_PERIOD`` is 0 in the step cycle itself. The
+step of an accepted sync is never a slot. The offer drops as soon as the ack
+arrives.
 
 Quanta and the ``WEIGHT`` fields have their own active copies. They are loaded
 in the boundary cycle of a frame, and in every cycle while ``CTRL.RUN`` is
@@ -167,11 +168,20 @@ the loaded count with phase 0, and the count steps four cycles later. The
 merge horizon ``count - 256`` is registered and goes to both admission and the
 merge, so it lags the count by one cycle.
 
-The frame timer restarts when the run bit goes from 0 to 1. It counts count
-steps, and when ``FRAME_PERIOD`` of them have passed it raises the boundary
-for one cycle. That cycle shows the new count, which becomes the boundary time
-of the mark. The first boundary of a run carries frame number 0, and
-``FRAME_NUMBER`` shows the number of the last boundary.
+The frame timer restarts in the first cycle with the run bit set, and that
+cycle's own phase-3 edge already counts when it has one. We keep the timer as
+"steps so far plus one" (``steps_next_q``), so the boundary test is a single
+compare with ``FRAME_PERIOD`` and the run start only muxes in the constant 1.
+``FRAME_PERIOD`` is compared straight from its register, which makes a write
+count from the next cycle like every other register. While it is 0 the timer
+holds. A boundary raises ``time_frame_boundary`` for one cycle. That cycle
+shows the new count, which becomes the boundary time of the mark. The first
+boundary of a run carries frame number 0, and ``FRAME_NUMBER`` shows the
+number of the last boundary.
+
+Note that the run start must not take priority over a phase-3 edge in the
+same cycle. A run whose first cycle ends an instant would otherwise put every
+boundary one sample late.
 
 The egress reads a mark while it sends it. It takes the number and time with
 the header beats, reads the counter words with ``egress_ctrl_frame_read``
@@ -239,6 +249,15 @@ with the synchronized reset. At power-up the synchronizer output can be low
 from the start without a falling edge, and then the flops behind those outputs
 keep their start value until the first clock edge. With the gate the outputs
 are low for the whole reset, from before that edge.
+
+The gate takes its reset from a second ``kgl_reset_sync`` (``u_port_reset_sync``)
+with a fanout of three. Hung on the chip-wide reset net, the three output
+paths would wait for the insertion delay of the whole reset tree. The two
+synchronizers release on the same edge in simulation. In silicon they can
+resolve a release one cycle apart, which is harmless, because none of the three
+handshakes can rise in the first cycle after reset. We use a second instance
+rather than a second last stage inside the wrapper, because synthesis merges
+identical flops within a module but keeps every ``kgl_`` instance separate.
 
 Checkers
 ^^^^^^^^

@@ -344,7 +344,27 @@ channel 0 is on ``lane_sample``.
    * - to drain by the time base
      - none
      - 18 cycles after the count takes the first value of the drain
+   * - drain to unlocked, lock lost in a drain by instants from D, at or
+       after channel 0 of D + 27
+     - none
+     - 19 cycles after the sample that broke the lock was on ``lane_sample``
+   * - drain to unlocked, lock lost earlier in that drain
+     - none
+     - 19 cycles after channel 0 of D + 32 was on ``lane_sample``, or never
+       when that sample relocks the lane
 
+``lane_ctrl_baseline_valid`` is the shaper's flag, set by a baseline update
+and cleared at the first instant after a clear, masked by ``baseline_stale_q``
+from the cycle after ``lane_ctrl_apply``. We need the mask because a block
+that the apply disables never has another instant, so the shaper never sees
+its clear.
+
+A lock lost inside a drain by instants leaves the state at drain until the
+apply (``t0(D) + 126``), because the tag error marker changes the state only
+once ``apply_done_q`` is set. A marker that reaches the block stage after the
+apply shows at once, which is the case from channel 0 of D + 27 on. An earlier
+loss shows when the clear of the apply meets channel 0 of D + 32 and finds the
+lane still unlocked.
 
 ``lane_ctrl_events`` carries one record per cycle, and each event is counted
 in exactly one cycle. Arrival outcomes, dead instants and abandoned hits are
@@ -356,7 +376,10 @@ channel 3 arrived. Dead time steps of an unlocked drain are strobed two cycles
 after the step. The steps a drain started by a tag error has already missed are
 strobed in the following free cycles, and so are the steps between a lost
 lock and the block step that starts a drain by instants, and a step that
-meets an instant.
+meets an instant. Every one of these steps counts by the run bit of its own
+step cycle. For the missed steps we keep that bit in a seven-step history
+(``run_ticks_q``), because the run bit can change before the tag error reaches
+the block stage.
 A reject recount that meets a pile-up arrival in the same cycle waits one
 cycle. ``lane_ctrl_walk_data`` returns the walk entry at
 ``ctrl_lane_walk_index`` one cycle after the index is presented.

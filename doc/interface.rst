@@ -712,10 +712,43 @@ all as they stood at the boundary.
 Frames
 ^^^^^^
 
-While ``CTRL.RUN`` is set and ``FRAME_PERIOD`` is not 0, a frame boundary
-occurs every ``FRAME_PERIOD`` sample instants, counted from the instant the
-run bit was set. The first boundary of a run carries frame number 0. Each
-boundary queues one frame mark. At most two marks are held, the one the
+Frame boundaries fall on time base steps. A step is a cycle with phase 0
+whose previous cycle had phase 3, and in it the count takes its new value. A
+step *counts* for frames when ``CTRL.RUN`` is set and ``FRAME_PERIOD`` is not
+0 in the cycle before the step, which is the last cycle of the instant. When
+the write that sets the run bit completes in cycle ``W``, the bit is set from
+cycle ``W + 1``, so the first step that can count is the first step after
+cycle ``W + 1``.
+
+The frame count restarts at 0 when the run bit goes from clear to set. Each
+counted step adds one to it. A counted step that brings the count to
+``FRAME_PERIOD`` or above is a *frame boundary* and restarts the count at 0.
+A step that does not count leaves the count as it is. While ``FRAME_PERIOD``
+is 0 the count therefore waits, and a lower ``FRAME_PERIOD`` written during a
+run makes the next counted step a boundary when the count has already reached
+the new value. Clearing the run bit stops the count, and setting it again
+starts a new run.
+
+The first boundary of a run carries frame number 0 and every later one the
+next number. ``FRAME_NUMBER`` reads 0 from the start of a run until its first
+boundary, and from the cycle of each boundary step on it shows that
+boundary's number. The boundary time of the mark is the count that the
+boundary step loads, with fraction 0. A sync is accepted only while the run
+bit is clear, so it never moves the count inside a run. A sync accepted in
+cycle ``W`` itself loads the count shown in cycle ``W + 1``.
+
+With ``k0`` the count in cycle ``W + 1`` and ``FRAME_PERIOD`` = ``P`` held
+through the run, boundary ``j`` of the run (from 0) falls on the step to
+``k0 + (j + 1) * P`` (mod 2^48) and carries that count as its time. For
+example, take ``P`` = 100 and a run write that completes in a cycle with count
+1000 and phase 1. Cycle ``W + 1`` shows count 1000 in phase 2, so ``k0`` is
+1000 and the step to 1001 is the first that counts. Frame 0 falls on the step
+to 1100, and beat 1 of its mark holds 1100 x 64 = 70,400 (0x11300). Had the
+write completed in phase 3 with count 1000, cycle ``W + 1`` would have been
+the step to 1001, which does not count, and frame 0 would fall on the step to
+1101.
+
+Each boundary queues one frame mark. At most two marks are held, the one the
 egress is sending and one waiting behind it. A boundary that finds a mark
 waiting replaces that mark's number, time and counts, so frame numbers in the
 stream can skip while the link is stalled for longer than a frame.
@@ -762,7 +795,8 @@ An access completes with ``pslverr`` and changes nothing when:
 * it reaches ``TABLE_DATA`` with a table, block or index out of range.
 
 ``apb_prdata`` is 0 in the cycle in which a write, or any access with
-``pslverr``, completes.
+``pslverr``, completes. A write takes effect at the end of the cycle in which
+it completes, so the register holds the new value from the next cycle on.
 
 Access kinds: RW read and write, RO read only, SH shadowed (the write goes to
 the shadow and a read returns the shadow; the active copy changes at the
@@ -1037,6 +1071,10 @@ Block ``b`` has its registers at ``0x1000 + 0x100*b``.
      - 2:0 state (0 disabled, 1 idle, 2 busy, 3 drain, 4 settle, 5 unlocked),
        7:4 stuck channels, 8 commit pending, 9 baseline valid
 
+``BLK_STATUS`` bit 9 is set by the first baseline update after a clear. Every
+clear resets it, which means every lock and every apply, including an apply
+that disables the block. A tag error alone leaves it as it is.
+
 The reset value of ``BUFFER`` has ``CAP`` = ``MERGE_DEPTH`` and
 ``RESERVED`` = ``MERGE_DEPTH / (2*NUM_BLOCKS)``. Window fields outside their legal range are clamped when applied (``m1``,
 ``m2`` and ``L`` to 2..32, ``d`` to 1..8, ``B`` to 0..7, and ``PRE + POST`` to
@@ -1120,10 +1158,10 @@ Reconfiguration
 ---------------
 
 Writing 1 to bit ``b`` of ``COMMIT`` marks block ``b`` pending. The commit
-*starts* at a time base step: the first frame boundary after the cycle in
-which the write completes, or the first step after that cycle when
-``CTRL.RUN`` is clear or ``FRAME_PERIOD`` is 0. Below, ``S`` is the cycle of
-that step, in which the count takes its new value ``k``.
+*starts* at the first time base step after the cycle in which the write
+completes that is a frame boundary, or in whose own cycle ``CTRL.RUN`` is
+clear or ``FRAME_PERIOD`` is 0. Below, ``S`` is the cycle of that step, in
+which the count takes its new value ``k``.
 
 A commit reads as pending in ``COMMIT``, ``STATUS`` bit 1 and ``BLK_STATUS``
 bit 8 from the cycle after the write until the apply of that block, drain
@@ -1153,7 +1191,10 @@ accepted in phase 3 therefore gives a step, with the count loaded instead of
 incremented, and a sync accepted in phase 0, 1 or 2 gives none. When a sync is
 accepted during a drain by the time base, the drain still counts 32 steps and
 the apply happens in the cycle of the 32nd, which is then no longer ``S + 128``.
-An accepted sync never starts a commit, even in phase 3.
+An accepted sync never starts a commit, even in phase 3. These rules hold
+whatever count the sync loads. For example, a sync accepted in phase 3 with
+count 100 and ``SYNC_VALUE`` 101 gives a step to 101 that is seen at the ports
+exactly like an ordinary one, yet it starts no commit and counts no dead time.
 
 A locked block that loses its lock after the commit reached it (at instant
 ``n - 5``) and before its drain began still takes the commit and drains by the
@@ -1174,8 +1215,11 @@ and token bucket are cleared, and the block enters settle.
 A drain by instants that began at instant ``D`` (``n`` for an idle block,
 ``a + Heff`` for a busy one) keeps its apply in cycle ``t0(D) + 126``, two
 cycles before channel 0 of instant ``D + 32`` is due, even when the lock is
-lost during the drain. Dead time then counts the drain instants received and
-each step after the lost lock whose cycle is at most ``t0(D) + 124``. The
+lost during the drain. A relock before the apply continues the drain, and the
+instants received after it are drain instants. Dead time then counts the drain
+instants received, and each step whose cycle is at most ``t0(D) + 124`` and
+falls while the lane is unlocked, that is after the cycle of the sample that
+broke the lock and up to the cycle of the relock, that cycle included. The
 first lock after the apply starts the settle.
 
 Settle has a fill phase of ``m + L + d`` instants (with the new settings), then
@@ -1185,7 +1229,9 @@ after a tag error enters settle the same way, without drain. A commit that
 finds the block in drain or settle is kept pending and is taken at the first
 start that finds the block idle or busy. Dead time counts every busy, drain
 and settle instant while ``CTRL.RUN`` is set, and each of the 32 steps of a
-drain by the time base while ``CTRL.RUN`` is set at that step.
+drain by the time base when ``CTRL.RUN`` is set in the cycle before that step,
+as for the frame count. The step of an accepted sync therefore never counts
+as dead time.
 
 The reference model follows these rules instant by instant but does not
 predict ``STATUS.IDLE`` to the cycle, nor the counter values in a frame mark,

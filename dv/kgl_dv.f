@@ -13,6 +13,7 @@ dv/checkers/kgl_egress_chk.sv
 dv/checkers/kgl_egress_bind.sv
 dv/checkers/kgl_mwd_chk.sv
 dv/checkers/kgl_hitdet_chk.sv
+dv/checkers/kgl_hitdet_input_chk.sv
 dv/checkers/kgl_lane_chk.sv
 dv/checkers/kgl_lane_bind.sv
 dv/checkers/kgl_snapshot_chk.sv

@@ -1,8 +1,11 @@
 # Lane testbenches and the target 1 measurement, included from the top Makefile
 
+# The other lane tests are small tops that run the kgl_lane bench with their
+# own suite or sample width
 LANE_TB_DIR := dv/lane/kgl_lane
-LANE_TESTS += $(LANE_TB_DIR) dv/lane/kgl_lane_random dv/lane/kgl_lane_w12 dv/lane/kgl_lane_w16 \
-  dv/lane/kgl_lane_commit_error
+LANE_SUITES := kgl_lane_random kgl_lane_w12 kgl_lane_w16 kgl_lane_commit_error \
+  kgl_lane_drain_lock kgl_lane_sync_commit
+LANE_TESTS += $(LANE_TB_DIR) $(addprefix dv/lane/,$(LANE_SUITES))
 
 LANE_RTL := $(addprefix rtl/lane/,kgl_lane_pkg.sv kgl_ingress.sv kgl_mwd.sv kgl_arrival.sv kgl_shaper.sv \
   kgl_cft.sv kgl_hitdet.sv kgl_hit_record.sv kgl_snapshot.sv kgl_lane.sv)
@@ -33,21 +36,12 @@ $(LANE_SIMS:simv=model.stamp): $$(MODEL_LIBRARY)
 	@touch $@
 
 SRCS_kgl_lane = $(LANE_LINK)
-SRCS_kgl_lane_random = $(wildcard $(LANE_TB_DIR)/*.sv) $(LANE_LINK)
-SRCS_kgl_lane_w12 = $(SRCS_kgl_lane_random)
-SRCS_kgl_lane_w16 = $(SRCS_kgl_lane_random)
-SRCS_kgl_lane_commit_error = $(SRCS_kgl_lane_random)
 VFLAGS_kgl_lane = $(LANE_VFLAGS)
-VFLAGS_kgl_lane_random = $(LANE_VFLAGS)
-VFLAGS_kgl_lane_w12 = $(LANE_VFLAGS)
-VFLAGS_kgl_lane_w16 = $(LANE_VFLAGS)
-VFLAGS_kgl_lane_commit_error = $(LANE_VFLAGS)
 PLUSARGS_kgl_lane = +suite=directed
-SEEDS_kgl_lane = 1
 SEEDS_kgl_lane_random = 1 2 3 4 5 6 7 8
-SEEDS_kgl_lane_w12 = 1
-SEEDS_kgl_lane_w16 = 1
-SEEDS_kgl_lane_commit_error = 1
+$(foreach test,$(LANE_SUITES),$(eval SRCS_$(test) = $$(wildcard $$(LANE_TB_DIR)/*.sv) $$(LANE_LINK)))
+$(foreach test,$(LANE_SUITES),$(eval VFLAGS_$(test) = $$(LANE_VFLAGS)))
+$(foreach test,kgl_lane $(LANE_SUITES),$(eval SEEDS_$(test) ?= 1))
 
 # Target 1: the isolated-pulse sweep through the lane, measured against the
 # double-precision chain. The run itself checks every hit against the C model.

@@ -191,6 +191,12 @@ struct kgl_model_coinc {
     int time_difference;
 };
 
+/* Number of a frame boundary and the count that its step loads */
+struct kgl_model_frame {
+    uint32_t number;
+    uint64_t count;
+};
+
 struct kgl_model_packet {
     int type;
     int block;
@@ -295,7 +301,6 @@ struct kgl_block {
     int commit_taken;
     int boundary;
     int phase_seen;
-    uint64_t count_seen;
     int start_armed;
     int start_again;
     int start_delay;
@@ -303,6 +308,7 @@ struct kgl_block {
     int drain_after_hit;
     int drain_count;
     int drain_hold;
+    int drain_left;
 
     /* baseline windows */
     int window_position;
@@ -378,7 +384,7 @@ struct kgl_model {
     uint32_t frame_instants;
     uint32_t frame_number;
     int frames_started;
-    struct kgl_fifo frame_numbers;
+    struct kgl_fifo frames;
 
     struct kgl_model_global_config global;
     struct kgl_model_lane_input lane[KGL_MODEL_MAX_BLOCKS];

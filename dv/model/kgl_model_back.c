@@ -602,7 +602,7 @@ struct kgl_model *kgl_model_new(int num_blocks, int sample_width, int merge_dept
         kgl_fifo_init(&block->singles_list, sizeof(struct kgl_model_single));
         kgl_fifo_init(&block->snapshots, sizeof(struct kgl_model_packet));
     }
-    kgl_fifo_init(&model->frame_numbers, sizeof(uint32_t));
+    kgl_fifo_init(&model->frames, sizeof(struct kgl_model_frame));
     kgl_back_init(model);
     kgl_model_reset(model);
     return model;
@@ -621,7 +621,7 @@ void kgl_model_free(struct kgl_model *model)
         kgl_fifo_free(&model->block[b].singles_list);
         kgl_fifo_free(&model->block[b].snapshots);
     }
-    kgl_fifo_free(&model->frame_numbers);
+    kgl_fifo_free(&model->frames);
     kgl_back_free(model);
     kgl_checker_free(model);
     free(model);
@@ -638,7 +638,7 @@ void kgl_model_reset(struct kgl_model *model)
     model->frame_instants = 0;
     model->frame_number = 0;
     model->frames_started = 0;
-    kgl_fifo_clear(&model->frame_numbers);
+    kgl_fifo_clear(&model->frames);
     kgl_model_global_reset_config(&model->global);
     memset(model->lane, 0, sizeof model->lane);
     memset(model->warning, 0, sizeof model->warning);
@@ -766,15 +766,20 @@ void kgl_model_lane(struct kgl_model *model, int block, int valid, int tag, int 
 
 static void time_base_instant(struct kgl_model *model)
 {
+    struct kgl_model_frame *frame;
     int b;
 
+    /* A write is applied after the cycle in which it completes, so the run bit
+     * and period seen here are those of the last cycle of the instant. */
     if (model->global.run && model->global.frame_period != 0 &&
         ++model->frame_instants >= model->global.frame_period) {
         model->frame_instants = 0;
         if (model->frames_started)
             model->frame_number++;
         model->frames_started = 1;
-        *(uint32_t *)kgl_fifo_push(&model->frame_numbers) = model->frame_number;
+        frame = kgl_fifo_push(&model->frames);
+        frame->number = model->frame_number;
+        frame->count = model->count;
         for (b = 0; b < model->num_blocks; b++)
             model->block[b].boundary = 1;
     }
@@ -803,6 +808,7 @@ void kgl_model_cycle(struct kgl_model *model, int sync)
             model->global_counter[KGL_GLOBAL_SYNCS_IGNORED]++;
         }
     }
+    model->sync_load = accepted;
 
     if (accepted) {
         /* an accepted sync finds the back end empty, so nothing pending spans the jump */

@@ -88,6 +88,7 @@ void kgl_lane_clear(struct kgl_model *model, int b)
     block->start_again = 0;
     block->start_delay = 0;
     block->drain_hold = 0;
+    block->drain_left = 0;
     for (index = 0; index < KGL_STATE_HISTORY; index++)
         block->state_history[index] = KGL_MODE_DRAIN;
     block->has_arrival = 0;
@@ -607,6 +608,9 @@ static void lock_lane(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
 
+    /* a relock inside a drain that lost its lock counts the instants up to D + 31 */
+    if (block->drain_left >= 2)
+        block->drain_count = KGL_MODEL_DRAIN_INSTANTS - ((block->drain_left - 2) / 4 + 1);
     block->locked = 1;
     kgl_lane_clear(model, b);
     if (block->mode != KGL_MODE_DRAIN)
@@ -655,7 +659,16 @@ static void lose_lock(struct kgl_model *model, int b)
     } else if (block->mode == KGL_MODE_BUSY && block->drain_after_hit) {
         block->drain_after_hit = 0;
         start_drain(block);
-    } else if (block->mode != KGL_MODE_DRAIN) {
+    } else if (block->mode == KGL_MODE_DRAIN) {
+        /* A drain by instants keeps its apply in cycle t0(D) + 126. This sample
+         * was due in slot expected_tag of instant D + drain_count. */
+        block->drain_left = 4 * (KGL_MODEL_DRAIN_INSTANTS - block->drain_count) - 2 -
+                            block->expected_tag;
+        if (block->drain_left <= 0) {
+            block->drain_left = 0;
+            kgl_lane_apply(model, b);
+        }
+    } else {
         block->mode = KGL_MODE_IDLE;
     }
 }
@@ -666,14 +679,16 @@ void kgl_lane_cycle(struct kgl_model *model, int b)
     const struct kgl_model_lane_input *input = &model->lane[b];
     int sample = input->sample & ((1 << model->sample_width) - 1);
     int step = model->phase == 0 && block->phase_seen == 3;
-    int loaded = model->count != ((block->count_seen + 1) & KGL_MODEL_COUNT_MASK);
 
-    /* An accepted sync gives a step only in phase 3 and never starts a commit */
     if (block->drain_hold > 0)
         block->drain_hold--;
+    if (block->drain_left > 0 && --block->drain_left == 0)
+        kgl_lane_apply(model, b);
     block->phase_seen = model->phase;
-    block->count_seen = model->count;
-    if (step && !loaded)
+
+    /* An accepted sync gives a step only in phase 3 and never starts a commit,
+     * whatever count it loads */
+    if (step && !model->sync_load)
         step_start(model, b);
     if (!block->active.enable)
         return;
@@ -708,6 +723,13 @@ void kgl_lane_tick(struct kgl_model *model, int b)
 
     if (block->mode != KGL_MODE_DRAIN || block->phase_seen != 3 || block->drain_hold > 0)
         return;
+
+    /* only steps up to t0(D) + 124 count in a drain by instants that lost its lock */
+    if (block->drain_left > 0) {
+        if (block->drain_left >= 3 && model->global.run)
+            block->counter[KGL_COUNT_DEAD_TIME]++;
+        return;
+    }
     if (model->global.run)
         block->counter[KGL_COUNT_DEAD_TIME]++;
     drain_step(model, b);

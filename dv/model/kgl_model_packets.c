@@ -6,7 +6,8 @@
 #include <stdlib.h>
 #include <string.h>
 
-#define MESSAGE_SIZE 4096
+#define MESSAGE_LIMIT 16
+#define MESSAGE_LENGTH 480
 #define TRIGGER_MASK ((UINT64_C(1) << 40) - 1)
 
 static uint64_t header(int type, int length, int block)
@@ -249,7 +250,8 @@ struct kgl_checker {
     int errors;
     int has_frame;
     uint32_t last_frame;
-    char message[MESSAGE_SIZE];
+    int messages;
+    char message[MESSAGE_LIMIT * (MESSAGE_LENGTH + 1) + MESSAGE_LENGTH];
     size_t message_length;
 };
 
@@ -302,25 +304,29 @@ void kgl_checker_reset(struct kgl_model *model)
     checker->has_frame = 0;
 }
 
+/* Every mismatch is counted, and the first ones are kept in full */
 static void report(struct kgl_checker *checker, const char *format, ...)
 {
+    char line[MESSAGE_LENGTH];
     va_list arguments;
     int written;
 
     checker->errors++;
-    if (checker->message_length + 2 >= MESSAGE_SIZE)
+    if (checker->messages > MESSAGE_LIMIT)
         return;
-    va_start(arguments, format);
-    written = vsnprintf(checker->message + checker->message_length,
-                        MESSAGE_SIZE - checker->message_length - 1, format, arguments);
-    va_end(arguments);
-    if (written < 0)
-        return;
-    checker->message_length += (size_t)written;
-    if (checker->message_length > MESSAGE_SIZE - 2)
-        checker->message_length = MESSAGE_SIZE - 2;
-    checker->message[checker->message_length++] = '\n';
-    checker->message[checker->message_length] = '\0';
+    if (checker->messages == MESSAGE_LIMIT) {
+        snprintf(line, sizeof line, "later mismatches are counted but not listed");
+    } else {
+        va_start(arguments, format);
+        written = vsnprintf(line, sizeof line, format, arguments);
+        va_end(arguments);
+        if (written < 0)
+            snprintf(line, sizeof line, "mismatch with an unprintable message");
+    }
+    checker->messages++;
+    checker->message_length += (size_t)snprintf(checker->message + checker->message_length,
+                                                sizeof checker->message - checker->message_length,
+                                                "%s\n", line);
 }
 
 static const char *class_name(int class_id)
@@ -494,6 +500,7 @@ static void check_frame(struct kgl_model *model, struct kgl_checker *checker,
 {
     uint32_t number = (uint32_t)(packet->beat[0] & 0xFFFFFFFFu);
     int status = kgl_model_check_frame_mark(packet, model->num_blocks);
+    struct kgl_model_frame frame = {0, 0};
     int found = 0;
 
     if (status != 0) {
@@ -506,14 +513,18 @@ static void check_frame(struct kgl_model *model, struct kgl_checker *checker,
         report(checker, "frame mark: number %u after %u", number, checker->last_frame);
 
     /* The mark must name one of the model's boundaries, and those it skipped
-     * were merged into it. Its time is not compared, because the rule for the
-     * first instant of a run leaves the boundary free by one sample. */
-    while (model->frame_numbers.count > 0 && !found) {
-        found = *(const uint32_t *)kgl_fifo_at(&model->frame_numbers, 0) == number;
-        kgl_fifo_pop(&model->frame_numbers);
+     * were merged into it */
+    while (model->frames.count > 0 && !found) {
+        frame = *(const struct kgl_model_frame *)kgl_fifo_at(&model->frames, 0);
+        found = frame.number == number;
+        kgl_fifo_pop(&model->frames);
     }
     if (!found)
         report(checker, "frame mark %u: no such boundary in the model", number);
+    else if (packet->beat[1] != ((frame.count << 6) & KGL_MODEL_TIME_MASK))
+        report(checker, "frame mark %u: boundary time 0x%014llx, expected 0x%014llx", number,
+               (unsigned long long)packet->beat[1],
+               (unsigned long long)((frame.count << 6) & KGL_MODEL_TIME_MASK));
     checker->has_frame = 1;
     checker->last_frame = number;
     checker->matched[KGL_CLASS_FRAME][0]++;

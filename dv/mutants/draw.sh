@@ -44,7 +44,9 @@ for pair in "$@"; do
 done
 
 [ -f "$table" ] || printf '# Deliberate test bugs (mutants). Each row is applied to a copy of the RTL, never to the product.\n# id\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
-next_id=$(( $(grep -vc '^#' "$table" || true) + 1 ))
+# Ids are never reused, so a row that left the table keeps its number
+last_id=$(grep -v '^#' "$table" | cut -f1 | tr -d 'M' | sort -n | tail -n 1)
+next_id=$(( 10#${last_id:-0} + 1 ))
 drawn=0
 while IFS=$'\t' read -r file line test kind_of_line; do
   [ "$drawn" -lt "$count" ] || break

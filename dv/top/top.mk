@@ -42,7 +42,8 @@ TOP_TESTS_ALL := \
   dv/top/kgl_top_sweep_small \
   dv/top/kgl_top_snapshot \
   dv/top/kgl_top_isolation \
-  dv/top/kgl_top_reconfig
+  dv/top/kgl_top_reconfig \
+  dv/top/kgl_top_counters
 
 SRCS_kgl_top_reset := $(TOP_TB_SOURCES)
 SRCS_kgl_top_chain := $(TOP_TB_SOURCES)
@@ -56,6 +57,7 @@ SRCS_kgl_top_sweep_small := $(TOP_TB_SOURCES) $(TOP_TB_CHAIN)
 SRCS_kgl_top_snapshot := $(TOP_TB_SOURCES) dv/top/kgl_top_isolation/kgl_top_stream_log.sv
 SRCS_kgl_top_isolation := $(TOP_TB_SOURCES)
 SRCS_kgl_top_reconfig := $(TOP_TB_SOURCES) dv/top/kgl_top_isolation/kgl_top_stream_log.sv
+SRCS_kgl_top_counters := $(TOP_TB_SOURCES)
 
 # Verilator keeps a simv whose own inputs did not change, even when the C
 # library did, so a newer library removes the simv to force the link.
@@ -78,6 +80,7 @@ SEEDS_kgl_top_sweep_small := 1 2
 SEEDS_kgl_top_snapshot := 1
 SEEDS_kgl_top_isolation := 1
 SEEDS_kgl_top_reconfig := 1
+SEEDS_kgl_top_counters := 1 2
 
 # The CI run of target 2 is short; make targets runs it at full length.
 PLUSARGS_kgl_top_target2 := +singles=2000

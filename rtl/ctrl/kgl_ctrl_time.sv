@@ -39,9 +39,10 @@ module kgl_ctrl_time
 
   logic run_prev_q;
   logic run_start;
-  logic [31:0] timer_q;
-  logic [31:0] period_last_q;
-  logic period_zero_q;
+  logic period_zero;
+  logic frame_step;
+  logic [31:0] steps_next_q;
+  logic [31:0] steps_next;
   logic boundary_due;
   logic boundary_q;
   logic step_q;
@@ -49,6 +50,7 @@ module kgl_ctrl_time
   logic commit_slot;
   logic [2:0] window_left_q;
   logic [31:0] next_number_q;
+  logic [31:0] number_base;
   logic [31:0] frame_number_q;
   logic [31:0] frame_number_next;
 
@@ -94,50 +96,54 @@ module kgl_ctrl_time
     end
   end
 
-  // Frame timer
+  // Frame timer. The step at the end of the first cycle of a run already
+  // counts, so a run counts from the count of that cycle. FRAME_PERIOD is
+  // compared unregistered, so a write is used from the next cycle like any
+  // other register.
   assign run_start = regs_time_run && !run_prev_q;
-  assign boundary_due = !period_zero_q && (timer_q >= period_last_q);
+  assign period_zero = regs_time_frame_period == '0;
+  assign frame_step = regs_time_run && instant_end && !period_zero;
+  assign steps_next = run_start ? 32'd1 : steps_next_q;
+  assign number_base = run_start ? '0 : next_number_q;
+  assign boundary_due = steps_next >= regs_time_frame_period;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_prev_q <= 1'b0;
-      period_last_q <= '0;
-      period_zero_q <= 1'b1;
     end else begin
       run_prev_q <= regs_time_run;
-      period_last_q <= regs_time_frame_period - 32'd1;
-      period_zero_q <= regs_time_frame_period == '0;
     end
   end
 
   // The first boundary of a run carries frame number 0
   always_comb begin
     frame_number_next = frame_number_q;
-    if (run_start) begin
+    if (frame_step && boundary_due) begin
+      frame_number_next = number_base;
+    end else if (run_start) begin
       frame_number_next = '0;
-    end else if (regs_time_run && instant_end && boundary_due) begin
-      frame_number_next = next_number_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timer_q <= '0;
+      steps_next_q <= 32'd1;
       next_number_q <= '0;
       boundary_q <= 1'b0;
     end else begin
       boundary_q <= 1'b0;
-      if (run_start) begin
-        timer_q <= '0;
-        next_number_q <= '0;
-      end else if (regs_time_run && instant_end) begin
+      if (frame_step) begin
         if (boundary_due) begin
-          timer_q <= '0;
-          next_number_q <= next_number_q + 32'd1;
+          steps_next_q <= 32'd1;
+          next_number_q <= number_base + 32'd1;
           boundary_q <= 1'b1;
         end else begin
-          timer_q <= timer_q + 32'd1;
+          steps_next_q  <= steps_next + 32'd1;
+          next_number_q <= number_base;
         end
+      end else if (run_start) begin
+        steps_next_q  <= 32'd1;
+        next_number_q <= '0;
       end
     end
   end
@@ -145,7 +151,7 @@ module kgl_ctrl_time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_number_q <= '0;
-    end else if (run_start || (regs_time_run && instant_end)) begin
+    end else if (run_start || frame_step) begin
       frame_number_q <= frame_number_next;
     end
   end
@@ -173,7 +179,7 @@ module kgl_ctrl_time
   // Commits start at a boundary, or at every count step without frames. The
   // offer stays open for one instant because each lane looks at it only in
   // its own step cycle, whose phase against the time base is arbitrary.
-  assign commit_slot = step_q && (boundary_q || !regs_time_run || period_zero_q);
+  assign commit_slot = step_q && (boundary_q || !regs_time_run || period_zero);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

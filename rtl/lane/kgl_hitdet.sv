@@ -67,6 +67,7 @@ module kgl_hitdet
   localparam logic [LEAVE_W-1:0] LEAVE_DELAY = 3'd4;
   localparam int unsigned SHOW_W = 5;
   localparam int unsigned OWED_W = TICK_SINCE_W + 1;
+  localparam int unsigned RUN_HISTORY = (1 << TICK_SINCE_W) - 1;
 
   // A drain taken without a lock shows on the state when a marker sent at
   // its first time base step would reach the block stage
@@ -143,6 +144,9 @@ module kgl_hitdet
   logic [TICK_SINCE_W-1:0] ack_ticks_q;
   logic [TICK_SINCE_W-1:0] marker_ticks;
   logic [TICK_SINCE_W-1:0] start_ticks;
+  logic [RUN_HISTORY-1:0] run_ticks_q;
+  logic [RUN_HISTORY-1:0] run_ticks_mask;
+  logic [TICK_SINCE_W-1:0] start_run_ticks;
 
   logic step;
   logic marker;
@@ -351,6 +355,14 @@ module kgl_hitdet
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_ticks_q <= '0;
+    end else if (tick) begin
+      run_ticks_q <= {run_ticks_q[RUN_HISTORY-2:0], ctrl_lane_run};
+    end
+  end
+
   // Block step
   assign step = block_s18.kind == TOKEN_SAMPLE;
   assign marker = (block_s18.kind == TOKEN_ERROR) || (block_s18.kind == TOKEN_UNLOCK) ||
@@ -401,9 +413,11 @@ module kgl_hitdet
 
   // Dead time owed for steps before a drain was known, and for a step that
   // met an instant
-  assign owed_add = ((start_marker_drain && ctrl_lane_run) ?
-      OWED_W'(start_ticks) + OWED_W'(tick && !ack_q) : '0) + OWED_W'(dead_step && dead_tick) +
-      ((drain_now && !ingress_hitdet_locked) ? OWED_W'(lost_ticks_q) + OWED_W'(lost_tick) : '0);
+  assign owed_add = (start_marker_drain ?
+      OWED_W'(start_run_ticks) + OWED_W'(tick && !ack_q && ctrl_lane_run) : '0) +
+      OWED_W'(dead_step && dead_tick) +
+      ((start_step_drain && !ingress_hitdet_locked) ?
+      OWED_W'(lost_ticks_q) + OWED_W'(lost_tick) : '0);
   assign owed_take = !dead_step && !dead_tick && (dead_owed_q != '0);
 
   // Commit handshake
@@ -422,6 +436,17 @@ module kgl_hitdet
       ((commit_q != COMMIT_NONE) || (abandon_leaving && (state_q == BLOCK_DRAIN)));
   assign start_ticks = (commit_q != COMMIT_WAIT) ? marker_ticks :
       (ack_q ? '0 : ((ack_ticks_q < marker_ticks) ? ack_ticks_q : marker_ticks));
+
+  // Owed steps count as dead time by the run bit of their own step, which
+  // may differ from the run bit when the marker arrives
+  assign run_ticks_mask = RUN_HISTORY'((RUN_HISTORY + 1)'(1) << start_ticks) - 1'b1;
+
+  always_comb begin
+    start_run_ticks = '0;
+    for (int index = 0; index < int'(RUN_HISTORY); index++) begin
+      start_run_ticks = start_run_ticks + TICK_SINCE_W'(run_ticks_q[index] && run_ticks_mask[index]);
+    end
+  end
   assign timed_tick = timed_q && tick && !ack_q;
   assign timed_apply = timed_tick && (drain_ticks_q == TICK_COUNT_W'(DRAIN_INSTANTS - 1));
   assign in_pick_range = (block_s18.seq - hit_seq_q) <= SEQ_W'(pick_offset_q);

@@ -59,6 +59,8 @@ module kgl_lane
   // Epoch and the configuration of instants that started before the apply
   logic epoch_q;
   kgl_lane_cfg_t cfg_hold_q;
+  logic baseline_stale_q;
+  logic shaper_ctrl_baseline_valid;
 
   // Ingress
   kgl_lane_token_t ingress_mwd_token_s4;
@@ -141,6 +143,21 @@ module kgl_lane
     end
   end
 
+  // Baseline valid drops at the apply. The shaper clears its own flag only at
+  // the first instant after the clear, which a block that the apply disabled
+  // never reaches.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      baseline_stale_q <= 1'b0;
+    end else if (lane_ctrl_apply) begin
+      baseline_stale_q <= 1'b1;
+    end else if (hitdet_shaper_step && hitdet_shaper_clear) begin
+      baseline_stale_q <= 1'b0;
+    end
+  end
+
+  assign lane_ctrl_baseline_valid = shaper_ctrl_baseline_valid && !baseline_stale_q;
+
   kgl_ingress #(
       .SAMPLE_WIDTH(SAMPLE_WIDTH)
   ) u_ingress (
@@ -216,7 +233,7 @@ module kgl_lane
       .hitdet_shaper_window      (hitdet_shaper_window),
       .hitdet_shaper_quiet       (hitdet_shaper_quiet),
       .shaper_hitdet_base_update (shaper_hitdet_base_update),
-      .shaper_ctrl_baseline_valid(lane_ctrl_baseline_valid),
+      .shaper_ctrl_baseline_valid(shaper_ctrl_baseline_valid),
       .hitdet_shaper_pick_start  (hitdet_shaper_pick_start),
       .hitdet_shaper_pick_seq    (hitdet_shaper_pick_seq),
       .shaper_record_energy      (shaper_record_energy)

@@ -38,6 +38,7 @@ module kgl_top
 
   // Reset release
   logic rst_sync_n;
+  logic rst_port_n;
 
   // Lanes
   kgl_count_t ctrl_lane_time_count;
@@ -146,14 +147,24 @@ module kgl_top
   // start value until the first clock edge in simulation. We gate the
   // handshake outputs with the synchronized reset, so they are low for the
   // whole reset even before that edge.
-  assign apb_pready = ctrl_port_pready && rst_sync_n;
-  assign apb_pslverr = ctrl_port_pslverr && rst_sync_n;
-  assign m_axis_tvalid = egress_port_tvalid && rst_sync_n;
+  assign apb_pready = ctrl_port_pready && rst_port_n;
+  assign apb_pslverr = ctrl_port_pslverr && rst_port_n;
+  assign m_axis_tvalid = egress_port_tvalid && rst_port_n;
 
   kgl_reset_sync u_reset_sync (
       .clk       (clk),
       .rst_n     (rst_n),
       .rst_sync_n(rst_sync_n)
+  );
+
+  // The port gates take their own synchronizer, so the output paths do not
+  // wait for the insertion delay of the chip-wide reset tree. If the two copies
+  // resolve a release one cycle apart, nothing changes at the ports, because
+  // none of the three handshakes can rise in the first cycle after reset.
+  kgl_reset_sync u_port_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_port_n)
   );
 
   for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_lane

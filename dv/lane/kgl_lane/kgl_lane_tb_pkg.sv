@@ -184,6 +184,7 @@ package kgl_lane_tb_pkg;
   localparam int COMMIT_ACK_LIMIT = 2 * HOLDOFF_MAX * INSTANT_CYCLES + 2000;
   localparam int COMMIT_SINGLE_WAIT = 4 * INSTANT_CYCLES;
   localparam int COMMIT_SLOT_PHASE = 1;
+  localparam int DRAIN_INSTANTS = 32;
 
   // Delays of lane_ctrl_state from channel 0 of the first instant of a state, or
   // from the sample or step that changes it, as the lane design gives them
@@ -192,6 +193,9 @@ package kgl_lane_tb_pkg;
   localparam int SHOW_DRAIN_SETTLE = 22;
   localparam int SHOW_LOCK_LOSS = 19;
   localparam int SHOW_TIME_DRAIN = 18;
+
+  // Drain instant from which a lost lock shows at once rather than at the apply
+  localparam int SHOW_LATE_LOSS = 27;
 
   // Lane counters, in the order the event strobes add to them
   typedef enum int {
@@ -339,6 +343,13 @@ package kgl_lane_tb_pkg;
       return (longest > HOLDOFF_MAX) ? HOLDOFF_MAX : longest;
     endfunction
 
+    // Settle instants with no pulse and 2^baseline good windows in a row
+    function int settle();
+      int length = field(BLK_WINDOWS, 16, 6);
+      int windows = (1 << field(BLK_BASELINE, 0, 3)) + 1;
+      return span() + length + field(BLK_CFT, 0, 4) + windows * length;
+    endfunction
+
     function kgl_lane_cfg_t lane_cfg();
       kgl_lane_cfg_t cfg;
       cfg = '0;
@@ -444,6 +455,7 @@ package kgl_lane_tb_pkg;
     bit sync_sent;
     bit sync_step;
     int phase;
+    int last_step_cycle;
     longint previous_count;
     int model_address[$];
     int model_data[$];
@@ -481,6 +493,8 @@ package kgl_lane_tb_pkg;
     int model_post_previous;
     int model_instant;
     int model_open;
+    int drain_first;
+    int drain_clear_cycle;
     string case_name;
     bit verbose;
     int case_errors;
@@ -640,6 +654,7 @@ package kgl_lane_tb_pkg;
       previous_model_state = -1;
       model_enabled = 1'b0;
       model_locked = 1'b0;
+      drain_clear_cycle = -1;
       clear_instant = -1;
       cycle = 0;
       release_pending = 1'b1;
@@ -708,8 +723,12 @@ package kgl_lane_tb_pkg;
       count = kgl_dpi_count(model);
       time_step = count != previous_count || sync_sent;
       if (time_step) sync_step = sync_sent;
-      if (time_step) phase = 0;
-      else phase = (phase + 1) % INSTANT_CYCLES;
+      if (time_step) begin
+        phase = 0;
+        last_step_cycle = stimulus_cycle - 1;
+      end else begin
+        phase = (phase + 1) % INSTANT_CYCLES;
+      end
       previous_count = count;
 
       // Like the controller, offer the commit from the first slot after the
@@ -802,7 +821,10 @@ package kgl_lane_tb_pkg;
       follow_model_lock(state);
       if (state != previous_model_state) begin
         if (!model_locked) add_model_run(state, unlocked_show_cycle(state), 1'b0);
-        if (previous_model_state == int'(BLOCK_DRAIN)) model_applies.push_back(cycle);
+        if (previous_model_state == int'(BLOCK_DRAIN)) begin
+          model_applies.push_back(cycle);
+          drain_clear_cycle = -1;
+        end
 
         // Valid is held low for a while after the model unlocks, so both sides lock
         // on the same tag-0 sample. The lock without a gap has a case of its own.
@@ -845,9 +867,23 @@ package kgl_lane_tb_pkg;
         model_post_previous = -1;
         model_instant = 0;
       end
-      if (was_locked && !model_locked) add_model_run(state, cycle + SHOW_LOCK_LOSS, 1'b0);
-      if (state == int'(BLOCK_DISABLED)) model_enabled = 1'b0;
-      else if (state != int'(BLOCK_DRAIN)) model_enabled = 1'b1;
+      if (was_locked && !model_locked) begin
+        // A drain by instants that loses its lock shows unlocked once its clear
+        // meets channel 0 of instant D + 32, or at once from D + 27 on
+        if (previous_model_state == int'(BLOCK_DRAIN) && model_trace.size() > 0 &&
+            model_trace[$].state == int'(BLOCK_DRAIN)) begin
+          drain_first = cycle - model_expected_tag - INSTANT_CYCLES * model_trace[$].instants;
+          if (cycle >= drain_first + SHOW_LATE_LOSS * INSTANT_CYCLES) drain_clear_cycle = cycle;
+          else drain_clear_cycle = drain_first + DRAIN_INSTANTS * INSTANT_CYCLES;
+        end
+        add_model_run(state, cycle + SHOW_LOCK_LOSS, 1'b0);
+      end
+      if (state == int'(BLOCK_DISABLED)) begin
+        model_enabled = 1'b0;
+        model_locked  = 1'b0;
+      end else if (state != int'(BLOCK_DRAIN)) begin
+        model_enabled = 1'b1;
+      end
     endfunction
 
     // State of one instant by the specification: busy from a + 1 to a + Heff - 1,
@@ -886,6 +922,7 @@ package kgl_lane_tb_pkg;
     // apply at its end meets the sample of the next cycle
     function int unlocked_show_cycle(int state);
       if (state == int'(BLOCK_DRAIN)) return cycle + INSTANT_CYCLES + SHOW_TIME_DRAIN;
+      if (drain_clear_cycle >= 0) return drain_clear_cycle + SHOW_LOCK_LOSS;
       if (previous_model_state == int'(BLOCK_DRAIN)) return cycle + 1 + SHOW_LOCK_LOSS;
       return cycle + SHOW_LOCK_LOSS;
     endfunction
@@ -1092,6 +1129,79 @@ package kgl_lane_tb_pkg;
       if (kgl_dpi_count(model) < value) error("the model did not accept the sync");
     endtask
 
+    // Time base steps in the stimulus cycles after and up to last, for a run
+    // without a sync since the last step
+    function int steps_within(int after, int last);
+      int first = last_step_cycle % INSTANT_CYCLES;
+      if (after >= last) return 0;
+      return (last - first) / INSTANT_CYCLES - (after - first) / INSTANT_CYCLES;
+    endfunction
+
+    // Channel 0 of the instant that decides a commit written in the last step
+    function int decide_cycle();
+      int write = stimulus_cycle - 1;
+      return deciding_cycle(write + 1 + cycle_offset(last_step_cycle - write - 1));
+    endfunction
+
+    // Channel 0 of the first instant whose channel 3 comes 3 or more cycles
+    // after the start step
+    function int deciding_cycle(int start);
+      return start + cycle_offset(skew - start);
+    endfunction
+
+    function int cycle_offset(int difference);
+      return ((difference % INSTANT_CYCLES) + INSTANT_CYCLES) % INSTANT_CYCLES;
+    endfunction
+
+    // Steps until the model has decided a commit for a locked block and
+    // returns the stimulus cycle of channel 0 of the deciding instant
+    task automatic wait_drain(output int first_cycle);
+      first_cycle = -1;
+      for (int waited = 0; waited < COMMIT_ACK_LIMIT; waited++) begin
+        step();
+        if (kgl_dpi_state(model, LANE) == int'(BLOCK_DRAIN)) begin
+          if (stimulus_tag != CHANNELS - 1) error("the model decided a commit off channel 3");
+          first_cycle = stimulus_cycle - INSTANT_CYCLES;
+          return;
+        end
+      end
+      error("the model took no commit");
+    endtask
+
+    // Sends a sync in the given phase of the next instant, which loads K + 1
+    // with K the count from that instant's step. A commit, if given, is written
+    // in that step. Returns K and the cycle of the first step after the sync.
+    task automatic sync_next_count(int sync_phase, lane_settings settings, output longint count,
+                                   output int start);
+      while (phase != INSTANT_CYCLES - 2) step();
+      count = kgl_dpi_count(model) + 1;
+      model_address.push_back(REG_SYNC_VALUE_LO);
+      model_data.push_back(int'(count + 1));
+      model_address.push_back(REG_SYNC_VALUE_HI);
+      model_data.push_back(int'((count + 1) >> 32));
+      step();
+
+      start = stimulus_cycle + sync_phase + INSTANT_CYCLES + 1;
+      if (settings != null) begin
+        write_shadow(settings);
+        request_commit();
+      end
+      sync_countdown = sync_phase + 1;
+      run_cycles(sync_phase + 1);
+      if (kgl_dpi_count(model) != count + 1) error("the model did not accept the sync");
+    endtask
+
+    // Steps until the model's block leaves a drain it has entered
+    task automatic wait_apply();
+      bit drained = 1'b0;
+      for (int waited = 0; waited < SETTLE_LIMIT_CYCLES; waited++) begin
+        step();
+        if (kgl_dpi_state(model, LANE) == int'(BLOCK_DRAIN)) drained = 1'b1;
+        else if (drained) return;
+      end
+      error("the model applied no commit");
+    endtask
+
     task automatic write_shadow(lane_settings settings);
       shadow = settings.copy();
       shadow.write_model(model);
@@ -1106,14 +1216,18 @@ package kgl_lane_tb_pkg;
     // The lane acknowledges a commit some instants before the model decides it,
     // so the model's pending bit must be clear as well
     task automatic wait_idle();
+      wait_state(BLOCK_IDLE);
+    endtask
+
+    task automatic wait_state(kgl_block_state_e wanted);
       int idle_cycles = 0;
       int pending;
       int state;
       for (int waited = 0; waited < SETTLE_LIMIT_CYCLES; waited++) begin
         void'(kgl_dpi_apb_read(model, REG_COMMIT, pending));
         state = kgl_dpi_state(model, LANE);
-        if (state == int'(BLOCK_IDLE) && !commit_pending && pending == 0 &&
-            bus.lane_ctrl_state == BLOCK_IDLE) begin
+        if (state == int'(wanted) && !commit_pending && pending == 0 &&
+            bus.lane_ctrl_state == wanted) begin
           idle_cycles++;
           if (idle_cycles == 2) return;
         end else begin
@@ -1122,7 +1236,8 @@ package kgl_lane_tb_pkg;
         step();
       end
       error($sformatf(
-            "block not idle after %0d cycles (lane %s, model %0d)",
+            "block not %s after %0d cycles (lane %s, model %0d)",
+            wanted.name(),
             SETTLE_LIMIT_CYCLES,
             bus.lane_ctrl_state.name(),
             kgl_dpi_state(
@@ -1136,6 +1251,12 @@ package kgl_lane_tb_pkg;
       step();
       commit(settings);
       wait_idle();
+    endtask
+
+    // Random walk entries, then the enabling commit
+    task automatic start(lane_settings settings);
+      load_walk(1'b1);
+      enable(settings);
     endtask
 
     task automatic load_walk(bit random_entries);

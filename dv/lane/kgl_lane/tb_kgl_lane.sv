@@ -50,6 +50,12 @@ module tb_kgl_lane #(
   localparam real OVERRANGE_DIP = -0.5;
   localparam real SATURATING = 1.5;
 
+  // Instants of a drain, counted from its first one, in which the lock is lost
+  localparam int DRAIN_LOSS_POINTS[6] = '{0, 1, 16, 26, 27, 31};
+  localparam int RELOCK_IN_DRAIN = 2;
+  localparam int LOCK_GAP_INSTANTS = 8;
+  localparam int DRAIN_SYNC_INSTANTS = 10;
+
   // Pulse pair sizes, first and second: 1:1, 4:1 and 1:4
   localparam real PAIR_FIRST[RATIOS] = '{SMALL, 0.4, 0.1};
   localparam real PAIR_SECOND[RATIOS] = '{SMALL, 0.1, 0.4};
@@ -158,8 +164,7 @@ module tb_kgl_lane #(
     settings.control(1'b1, double_mwd, 1'b0, 1'b0);
     settings.windows(m1, m2, length, gap);
     settings.cft(delay, DEFAULT_FRACTION, SAMPLE_WIDTH);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.run_instants(WINDOW_INSTANTS);
     env.finish_case();
     env.expect_model("hits present", int'(env.model_hits_total > 0), 1);
@@ -171,8 +176,7 @@ module tb_kgl_lane #(
     env.begin_case("baseline_drift", SEED_DRIFT, "baseline_drift", options);
     settings = env.base_settings();
     settings.baseline(2);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.run_instants(DRIFT_INSTANTS);
     env.finish_case();
     env.expect_model("hits present", int'(env.model_hits_total > 0), 1);
@@ -188,8 +192,7 @@ module tb_kgl_lane #(
     env.begin_case("pileup_cft_pairs", SEED_PAIRS, "iso_sweep", options);
     settings = env.base_settings();
     settings.cft(8, DEFAULT_FRACTION, SAMPLE_WIDTH);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     for (int spacing = PAIR_RESOLUTION; spacing <= PAIR_RESOLUTION + 3; spacing++) begin
       env.pulse(pairs * PAIR_SPACING, SMALL, 0.3, 0.4);
@@ -212,8 +215,7 @@ module tb_kgl_lane #(
     env.begin_case("pileup_cft_poisson", SEED_PILEUP, "pileup_cft", options);
     settings = env.base_settings();
     settings.cft(6, DEFAULT_FRACTION, SAMPLE_WIDTH);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.run_instants(POISSON_INSTANTS);
     env.finish_case();
     env.expect_model("pile-up present", int'(env.model_count(COUNT_PILEUP) > 0), 1);
@@ -234,8 +236,7 @@ module tb_kgl_lane #(
     settings.windows(16, 8, 16, 4);
     settings.holdoff(24);
     heff = settings.heff();
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     for (int offset = -2; offset <= 2; offset++) begin
       env.pulse(pair * PAIR_SPACING, SMALL, 0.4, 0.3);
@@ -268,8 +269,7 @@ module tb_kgl_lane #(
     settings.cft(delay, DEFAULT_FRACTION, SAMPLE_WIDTH);
     settings.holdoff(holdoff);
     heff = settings.heff();
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     env.pulse(0, SMALL, 0.3, 0.6);
     env.pulse(heff - 1, LARGE, 0.6, 0.3);
@@ -293,8 +293,7 @@ module tb_kgl_lane #(
     settings.windows(32, 8, 16, 4);
     settings.cft(4, DEFAULT_FRACTION, SAMPLE_WIDTH);
     settings.holdoff(40);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     env.pulse(0, SMALL, 0.5, 0.5);
     env.pulse(38, SMALL, 0.2, 0.7);
@@ -318,8 +317,7 @@ module tb_kgl_lane #(
     settings.windows(32, 8, 16, 4);
     settings.cft(4, DEFAULT_FRACTION, SAMPLE_WIDTH);
     heff = settings.heff();
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     env.pulse(0, SMALL, 0.5, 0.5);
     env.pulse(heff - PAIR_RESOLUTION, SMALL, 0.2, 0.7);
@@ -338,8 +336,7 @@ module tb_kgl_lane #(
     env.begin_case("no_time", SEED_PAIRS, "iso_sweep", options);
     settings = env.base_settings();
     for (int c = 0; c < CHANNELS; c++) settings.threshold(c, NO_TIME_THRESHOLD);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     env.pulse(0, BELOW_THRESHOLD, 0.5, 0.5);
     env.pulse(PAIR_SPACING, SMALL, 0.5, 0.5);
@@ -356,8 +353,7 @@ module tb_kgl_lane #(
     lane_settings settings;
     env.begin_case("tag_errors", SEED_FAULTS, "poisson_8m", options);
     settings = env.base_settings();
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.run_instants(1000);
     env.set_origin();
     env.pulse(0, LARGE, 0.5, 0.5);
@@ -391,8 +387,7 @@ module tb_kgl_lane #(
     third.cft(3, 110, SAMPLE_WIDTH - 1);
     third.holdoff(30);
     third.baseline(4);
-    env.load_walk(1'b1);
-    env.enable(first);
+    env.start(first);
     env.run_instants(1500);
     env.set_origin();
     env.pulse(0, LARGE, 0.5, 0.5);
@@ -411,8 +406,7 @@ module tb_kgl_lane #(
     lane_settings settings;
     env.begin_case("overrange", SEED_FAULTS, "overrange", options);
     settings = env.base_settings();
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     env.pulse(500, -1.0, 0.0, 0.0);
     env.pulse(2500, 2.0, 1.0, 1.0);
@@ -427,8 +421,7 @@ module tb_kgl_lane #(
     env.begin_case("stuck", SEED_FAULTS, "poisson_8m", options);
     settings = env.base_settings();
     settings.stuck_limit(STUCK_LIMIT);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     env.stuck(1, 300, 1300, env.pedestal[1] + 37);
     env.stuck(2, 2000, 2600, env.pedestal[2] - 5);
@@ -444,8 +437,7 @@ module tb_kgl_lane #(
     lane_settings settings;
     env.begin_case("reset_mid_traffic", SEED_RESET, "poisson_8m", options);
     settings = env.base_settings();
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.run_instants(2000);
     env.set_origin();
     env.pulse(0, LARGE, 0.5, 0.5);
@@ -468,8 +460,7 @@ module tb_kgl_lane #(
     lane_settings settings;
     env.begin_case("run_toggle", SEED_PAIRS, "iso_sweep", options);
     settings = env.base_settings();
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     env.pulse(0, SMALL, 0.5, 0.5);
     env.pulse(PAIR_SPACING, SMALL, 0.3, 0.3);
@@ -497,8 +488,7 @@ module tb_kgl_lane #(
     env.begin_case("lock_without_gap", SEED_FAULTS, "poisson_8m", options);
     env.lock_gap = 1'b0;
     settings = env.base_settings();
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     env.tag_fault(1000, 2, 1'b0, 0);
     env.run_until(int'(env.origin) + 2500);
@@ -517,8 +507,7 @@ module tb_kgl_lane #(
     change   = env.base_settings();
     change.windows(24, 8, 8, 2);
     change.baseline(4);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     for (int round = 0; round < 3; round++) begin
       env.run_instants(300);
       env.commit(round % 2 == 0 ? change : settings);
@@ -544,8 +533,7 @@ module tb_kgl_lane #(
     settings = env.base_settings();
     change   = env.base_settings();
     change.windows(24, 8, 8, 2);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     for (int busy = 0; busy < 2; busy++) begin
       for (int round = 0; round < 2; round++) begin
         env.set_origin();
@@ -586,8 +574,7 @@ module tb_kgl_lane #(
     settings = env.base_settings();
     change   = env.base_settings();
     change.windows(24, 8, 8, 2);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     env.pulse(0, SMALL, 0.5, 0.5);
     env.tag_fault(16, 1, 1'b1, LOCK_GAP_CYCLES);
@@ -608,6 +595,133 @@ module tb_kgl_lane #(
     env.finish_case();
     env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS), 1 + INSTANT_CYCLES);
     env.expect_model("hits", env.model_hits_total, 1);
+  endtask
+
+  // A commit to an idle or a busy block, then a tag error in instant D + j of
+  // its drain, in every slot of that instant. The samples come back with the
+  // first or the second tag 0 after the apply, or 8 instants after the error
+  // while the drain still runs. Point 0 is the deciding instant of an idle
+  // block, which leaves a drain by the time base.
+
+  task automatic case_drain_lock_loss(int skew, bit busy);
+    string options[$];
+    lane_settings settings[2];
+    lane_settings next;
+    int point;
+    int first;
+    int decided;
+    int fault;
+    int back;
+    int dead;
+    int drain_dead;
+    int round = 0;
+    options = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
+    env.begin_case($sformatf("drain_lock_loss_%s_%0d", busy ? "busy" : "idle", skew), SEED_FAULTS,
+                   "iso_sweep", options);
+    env.lock_gap = 1'b0;
+    settings[0] = env.base_settings();
+    settings[0].baseline(0);
+    settings[1] = settings[0].copy();
+    settings[1].windows(24, 8, 8, 2);
+    env.start(settings[0]);
+    foreach (DRAIN_LOSS_POINTS[index]) begin
+      point = DRAIN_LOSS_POINTS[index];
+      for (int slot = 0; slot < CHANNELS; slot++) begin
+        for (int relock = 0; relock < 3; relock++) begin
+          if (point == 0 && (busy || relock == RELOCK_IN_DRAIN)) continue;
+          if (relock == RELOCK_IN_DRAIN && point + LOCK_GAP_INSTANTS >= DRAIN_INSTANTS) continue;
+          round++;
+          next = settings[round%2];
+          env.set_origin();
+          env.pulse(0, SMALL, 0.5, 0.5);
+          env.run_until(int'(env.origin) + (busy ? PAIR_RESOLUTION : 2 * HOLDOFF_MIN));
+          dead = env.model_count(COUNT_DEAD_TIME);
+          env.commit(next);
+          first = env.decide_cycle();
+
+          // dead time counts the drain instants received and the steps while unlocked
+          if (point == 0) begin
+            fault = first + slot;
+            back  = first + (DRAIN_INSTANTS + relock + 1) * INSTANT_CYCLES;
+            drain_dead = DRAIN_INSTANTS;
+          end else begin
+            env.wait_drain(decided);
+            if (!busy) env.expect_model("first drain cycle", decided, first);
+            first = decided;
+            dead  = env.model_count(COUNT_DEAD_TIME) - 1;
+            fault = first + point * INSTANT_CYCLES + slot;
+            if (relock == RELOCK_IN_DRAIN) begin
+              back = first + (point + LOCK_GAP_INSTANTS) * INSTANT_CYCLES;
+              drain_dead = DRAIN_INSTANTS - LOCK_GAP_INSTANTS + env.steps_within(fault, back);
+            end else begin
+              back = first + (DRAIN_INSTANTS + relock) * INSTANT_CYCLES;
+              drain_dead = point +
+                  env.steps_within(fault, first + (DRAIN_INSTANTS - 1) * INSTANT_CYCLES);
+            end
+          end
+          env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'(slot % 2),
+                                   quiet_cycles: back - fault - 1});
+
+          env.wait_idle();
+          env.expect_model($sformatf("dead time of round %0d (D + %0d, slot %0d, relock %0d)",
+                                     round, point, slot, relock),
+                           env.model_count(COUNT_DEAD_TIME) - dead, drain_dead + next.settle());
+        end
+      end
+    end
+    env.finish_case();
+    env.lock_gap = 1'b1;
+    env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS), round);
+    env.expect_model("hits", env.model_hits_total, round);
+  endtask
+
+  // A commit written with a sync accepted in each phase of the same instant,
+  // loading the count that the next step brings anyway. The sync starts no
+  // commit, so a disabled block and then an idle one start it one step later.
+  // A second sync of the same kind comes inside the drain by the time base.
+
+  task automatic case_sync_commit(int skew);
+    string options[$];
+    lane_settings settings;
+    lane_settings change;
+    lane_settings off;
+    int start;
+    int first;
+    int decided;
+    longint count;
+    longint second;
+    options = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
+    env.begin_case($sformatf("sync_commit_%0d", skew), SEED_FAULTS, "iso_sweep", options);
+    settings = env.base_settings();
+    settings.baseline(0);
+    change = settings.copy();
+    change.windows(24, 8, 8, 2);
+    off = settings.copy();
+    off.control(1'b0, 1'b0, 1'b0, 1'b0);
+    env.load_walk(1'b1);
+    for (int sync_phase = 0; sync_phase < INSTANT_CYCLES; sync_phase++) begin
+      // K + 1 from the sync, the start at K + 2 and 32 steps, one of them a
+      // sync in phase 3, while a sync in another phase adds a count
+      env.sync_next_count(sync_phase, settings, count, start);
+      env.run_instants(DRAIN_SYNC_INSTANTS);
+      env.sync_next_count(sync_phase, null, second, start);
+      env.wait_apply();
+      env.expect_model($sformatf("count at the apply with syncs in phase %0d", sync_phase),
+                       int'(kgl_dpi_count(env.model) - count),
+                       DRAIN_INSTANTS + 2 + ((sync_phase < INSTANT_CYCLES - 1) ? 1 : 0));
+      env.wait_state(BLOCK_IDLE);
+
+      env.sync_next_count(sync_phase, change, count, start);
+      first = env.deciding_cycle(start);
+      env.wait_drain(decided);
+      env.expect_model($sformatf("first drain cycle after a sync in phase %0d", sync_phase),
+                       decided, first);
+      env.wait_state(BLOCK_IDLE);
+
+      env.commit(off);
+      env.wait_state(BLOCK_DISABLED);
+    end
+    env.finish_case();
   endtask
 
   // Every arrival has one outcome, so without rejection this sum counts arrivals
@@ -631,8 +745,7 @@ module tb_kgl_lane #(
     settings.control(1'b1, double_mwd, 1'b0, 1'b0);
     if (double_mwd) settings.windows(16, 8, 16, 4);
     span = settings.span();
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     for (int ratio = 0; ratio < RATIOS; ratio++) begin
       for (int offset = span - 4; offset <= span + 4; offset++) begin
@@ -665,8 +778,7 @@ module tb_kgl_lane #(
     foreach (two[ratio, spacing]) two[ratio][spacing] = 0;
     env.begin_case("pair_spacing", SEED_PAIRS, "iso_sweep", options);
     settings = env.base_settings();
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     for (int ratio = 0; ratio < RATIOS; ratio++) begin
       for (int spacing = CLOSEST_PAIR; spacing <= PAIR_RESOLUTION; spacing++) begin
@@ -717,8 +829,7 @@ module tb_kgl_lane #(
     settings = env.base_settings();
     settings.control(1'b1, 1'b1, 1'b0, 1'b0);
     settings.windows(m1, m2, 16, 4);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     for (int index = 0; index < pulses; index++) begin
       env.pulse(index * PAIR_SPACING, 0.1 * (index + 1), 0.2 + 0.07 * index, 0.7 - 0.05 * index);
@@ -739,8 +850,7 @@ module tb_kgl_lane #(
     env.begin_case($sformatf("pileup_cft_delay_%0d", delay), SEED_PILEUP, "iso_sweep", options);
     settings = env.base_settings();
     settings.cft(delay, DEFAULT_FRACTION, SAMPLE_WIDTH);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     for (int ratio = 0; ratio < RATIOS; ratio++) begin
       for (int spacing = 2; spacing < delay; spacing++) begin
@@ -768,8 +878,7 @@ module tb_kgl_lane #(
     env.begin_case("flags_stuck", SEED_FLAGS, "iso_sweep", options);
     settings = env.base_settings();
     settings.stuck_limit(STUCK_LIMIT);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     for (int index = 0; index < STUCK_RUNS; index++) begin
       base = index * PAIR_SPACING;
@@ -798,8 +907,7 @@ module tb_kgl_lane #(
     env.begin_case("flags_overrange", SEED_FLAGS, "iso_sweep", options);
     settings = env.base_settings();
     pick = settings.field(BLK_WINDOWS, 24, 6) + settings.field(BLK_WINDOWS, 16, 6);
-    env.load_walk(1'b1);
-    env.enable(settings);
+    env.start(settings);
     env.set_origin();
     for (int index = 0; index < OVERRANGE_RUNS; index++) begin
       base = index * PAIR_SPACING;
@@ -951,6 +1059,7 @@ module tb_kgl_lane #(
   initial begin
     string suite;
     string record_prefix;
+    string verdict;
     int seed;
     int rounds;
     if (!$value$plusargs("suite=%s", suite)) suite = SUITE;
@@ -971,6 +1080,13 @@ module tb_kgl_lane #(
       "random": case_random(seed);
       "sweep": case_iso_sweep(rounds, record_prefix);
       "commit_error": case_commit_tag_error();
+      "drain_lock_loss": begin
+        for (int skew = 0; skew < INSTANT_CYCLES; skew++) begin
+          case_drain_lock_loss(skew, 1'b0);
+          case_drain_lock_loss(skew, 1'b1);
+        end
+      end
+      "sync_commit": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_sync_commit(skew);
       default: begin
         $display("FAIL %s: unknown suite %s", TOP_NAME, suite);
         $fatal(1);
@@ -979,8 +1095,10 @@ module tb_kgl_lane #(
 
     $display("%s: %0d hits checked, lane latency %0d to %0d cycles after the model", TOP_NAME,
              env.total_hits, env.latency_low, env.latency_high);
+    if (env.total_hits == 0) verdict = "none compared";
+    else verdict = (env.hit_errors == 0) ? "pass" : "FAIL";
     $display("%-36s %14d %14s  %s", "hits not bit-exact to the C model", env.hit_errors, "0",
-             (env.hit_errors == 0 && env.total_hits > 0) ? "pass" : "FAIL");
+             verdict);
     if (env.passed()) begin
       $display("PASS %s", TOP_NAME);
     end else begin

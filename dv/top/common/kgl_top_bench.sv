@@ -1068,6 +1068,13 @@ module kgl_top_bench
     $display("stream: %0d singles, %0d prompt, %0d delayed, %0d frame marks, %0d beats",
              packets[PACKET_SINGLE], packets[PACKET_PROMPT], packets[PACKET_DELAYED],
              packets[PACKET_FRAME_MARK], beats_seen);
+    if (kgl_dpi_check_errors(model) != 0) begin
+      $display("stream checker: %0d mismatches in all", kgl_dpi_check_errors(model));
+    end
+    if (stream_errors > stream_message_limit) begin
+      $display("stream checker: %0d of %0d stream error lines shown", stream_message_limit,
+               stream_errors);
+    end
     if (errors == 0) begin
       $display("PASS %s", name);
     end else begin

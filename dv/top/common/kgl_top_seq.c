@@ -38,6 +38,11 @@ struct block_knobs {
     int holdoff;
     int pair_map;
     int token;
+    int double_mwd;
+    int inv_tau2;
+    int gap;
+    int stuck_limit;
+    int trap_length;
 };
 
 struct knobs {
@@ -123,6 +128,10 @@ static void default_knobs(void)
         knob.block[b].holdoff = (int)KGL_BLK_HOLDOFF_RESET;
         knob.block[b].pair_map = -1;
         knob.block[b].token = -1;
+        knob.block[b].double_mwd = -1;
+        knob.block[b].inv_tau2 = -1;
+        knob.block[b].gap = -1;
+        knob.block[b].trap_length = -1;
     }
     knobs_ready = 1;
 }
@@ -201,6 +210,21 @@ static uint32_t ctrl_value(int run)
     return value;
 }
 
+/* Per-block settings that fall back to the global knob when negative */
+static int block_double(int block)
+{
+    int value = knobs()->block[block].double_mwd;
+
+    return value >= 0 ? value : knobs()->double_mwd;
+}
+
+static int block_inv_tau2(int block)
+{
+    int value = knobs()->block[block].inv_tau2;
+
+    return value >= 0 ? value : knobs()->inv_tau;
+}
+
 static uint32_t blk_ctrl_value(int block, int enable)
 {
     const struct block_knobs *b = &knobs()->block[block];
@@ -208,7 +232,7 @@ static uint32_t blk_ctrl_value(int block, int enable)
 
     value = kgl_put32(value, KGL_BLK_CTRL_ENABLE_MASK, KGL_BLK_CTRL_ENABLE_SHIFT, (uint32_t)enable);
     value = kgl_put32(value, KGL_BLK_CTRL_DOUBLE_MASK, KGL_BLK_CTRL_DOUBLE_SHIFT,
-                      (uint32_t)knobs()->double_mwd);
+                      (uint32_t)block_double(block));
     value = kgl_put32(value, KGL_BLK_CTRL_REJECT_MASK, KGL_BLK_CTRL_REJECT_SHIFT, (uint32_t)b->reject);
     value = kgl_put32(value, KGL_BLK_CTRL_SNAPSHOT_MASK, KGL_BLK_CTRL_SNAPSHOT_SHIFT,
                       (uint32_t)b->snapshot);
@@ -218,15 +242,17 @@ static uint32_t blk_ctrl_value(int block, int enable)
     return value;
 }
 
-static uint32_t windows_value(void)
+static uint32_t windows_value(int block)
 {
     const struct knobs *k = knobs();
+    int gap = k->block[block].gap >= 0 ? k->block[block].gap : k->gap;
+    int length = k->block[block].trap_length >= 0 ? k->block[block].trap_length : k->trap_length;
     uint32_t value = 0;
 
     value = kgl_put32(value, KGL_WINDOWS_M1_MASK, KGL_WINDOWS_M1_SHIFT, (uint32_t)k->m1);
     value = kgl_put32(value, KGL_WINDOWS_M2_MASK, KGL_WINDOWS_M2_SHIFT, (uint32_t)k->m2);
-    value = kgl_put32(value, KGL_WINDOWS_L_MASK, KGL_WINDOWS_L_SHIFT, (uint32_t)k->trap_length);
-    value = kgl_put32(value, KGL_WINDOWS_G_MASK, KGL_WINDOWS_G_SHIFT, (uint32_t)k->gap);
+    value = kgl_put32(value, KGL_WINDOWS_L_MASK, KGL_WINDOWS_L_SHIFT, (uint32_t)length);
+    value = kgl_put32(value, KGL_WINDOWS_G_MASK, KGL_WINDOWS_G_SHIFT, (uint32_t)gap);
     return value;
 }
 
@@ -494,15 +520,17 @@ static void seq_blocks(void)
             channel = kgl_put32(channel, KGL_CHANNEL_GAIN_MASK, KGL_CHANNEL_GAIN_SHIFT, KGL_GAIN_ONE);
             write_reg(kgl_block_reg(b, KGL_BLK_CHANNEL(c)), channel);
             write_reg(kgl_block_reg(b, KGL_BLK_INV_TAU1(c)), (uint32_t)k->inv_tau);
-            if (k->double_mwd)
-                write_reg(kgl_block_reg(b, KGL_BLK_INV_TAU2(c)), (uint32_t)k->inv_tau);
+            if (block_double((int)b))
+                write_reg(kgl_block_reg(b, KGL_BLK_INV_TAU2(c)), (uint32_t)block_inv_tau2((int)b));
             write_reg(kgl_block_reg(b, KGL_BLK_THRESH(c)), scaled(k->channel_threshold));
         }
-        write_reg(kgl_block_reg(b, KGL_BLK_WINDOWS), windows_value());
+        write_reg(kgl_block_reg(b, KGL_BLK_WINDOWS), windows_value((int)b));
         write_reg(kgl_block_reg(b, KGL_BLK_CFT), cft_value());
         write_reg(kgl_block_reg(b, KGL_BLK_HOLDOFF), (uint32_t)block->holdoff);
         write_reg(kgl_block_reg(b, KGL_BLK_BASELINE), (uint32_t)k->baseline_log);
         write_reg(kgl_block_reg(b, KGL_BLK_ARRIVAL_THRESH), scaled(k->arrival_threshold));
+        if (block->stuck_limit != 0)
+            write_reg(kgl_block_reg(b, KGL_BLK_STUCK_LIMIT), (uint32_t)block->stuck_limit);
         if (block->token >= 0)
             write_reg(kgl_block_reg(b, KGL_BLK_TOKEN), (uint32_t)block->token);
         else if (k->token != 0)
@@ -547,7 +575,7 @@ static void seq_coinc(void)
     write_reg(KGL_REG_HIGH_WATER, (uint32_t)k->high_water);
     write_reg(KGL_REG_FRAME_PERIOD, (uint32_t)k->frame_period);
     for (b = 0; b < (uint32_t)k->blocks; b++) {
-        if (k->block[b].pair_map >= 0)
+        if (k->block[b].pair_map != -1)
             write_reg(KGL_REG_PAIR_MAP(b), (uint32_t)k->block[b].pair_map);
     }
 }
@@ -753,6 +781,16 @@ int kgl_seq_set_block(int block, const char *key, int value)
         b->pair_map = value;
     else if (strcmp(key, "token") == 0)
         b->token = value;
+    else if (strcmp(key, "double") == 0)
+        b->double_mwd = value;
+    else if (strcmp(key, "inv_tau2") == 0)
+        b->inv_tau2 = value;
+    else if (strcmp(key, "gap") == 0)
+        b->gap = value;
+    else if (strcmp(key, "stuck_limit") == 0)
+        b->stuck_limit = value;
+    else if (strcmp(key, "trap_length") == 0)
+        b->trap_length = value;
     else
         return -1;
     return 0;
