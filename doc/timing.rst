@@ -44,15 +44,16 @@ register, and 20% (444 ps) for a path straight through it.
      - 4 fF
      - on every output
 
-Port delays count from the clock pin of one of the unit's own flops (the
-first register that STA lists that is not a RAM macro), not from the ideal
-clock edge. The logic on the other side of a port hangs on the same clock
-tree, so once the tree is built its flops launch and capture at about the
-same time as ours. Counted from the ideal edge, every port to register path
-would need hold buffers worth the whole insertion delay. While the clock is
-ideal, which covers every synthesis figure below, the reference pin changes
-nothing. It matters only after clock tree synthesis, and no layout has been
-run with it yet.
+Port delays count from the clock pin of one of the unit's own flops, not
+from the ideal clock edge. The logic on the other side of a port hangs on the
+same clock tree, so once the tree is built its flops launch and capture at
+about the same time as ours. Counted from the ideal edge, every port to
+register path would need hold buffers worth the whole insertion delay. The
+reference is the flop with the lowest instance name, leaving out the RAM
+macros, and escapes are dropped before names are compared. That way the flow
+and the sign-off run on the flat routed netlist pick the same flop (for
+``kgl_merge`` it is ``active_q``). While the clock is ideal, which covers
+every synthesis figure below, the reference pin changes nothing.
 
 The chip reset ``rst_n`` is a false path at ``kgl_top`` only. It is
 asynchronous to ``clk`` and reaches nothing but ``kgl_reset_sync``, whose
@@ -74,7 +75,9 @@ Running
    * - ``make synth-unit KGL_UNIT=kgl_admit``
      - the same for one unit, by default at 4 blocks
    * - ``make pnr``
-     - lays out each unit of ``PNR_UNITS`` at 4 blocks and checks it
+     - lays out each unit of ``PNR_UNITS`` at the layout size and checks it
+   * - ``make pnr-reset``
+     - resets the routed ``kgl_merge`` netlist from X in Icarus
 
 .. list-table::
    :header-rows: 1
@@ -84,13 +87,28 @@ Running
      - Sets
    * - ``SYN_UNIT_BLOCKS``
      - 4
-     - ``NUM_BLOCKS`` of ``synth-unit`` and ``pnr``
+     - ``NUM_BLOCKS`` of ``synth-unit``
    * - ``SYN_SAMPLE_WIDTH``
      - 14
-     - ``SAMPLE_WIDTH`` of every target
+     - ``SAMPLE_WIDTH`` of ``synth`` and ``synth-unit``
    * - ``SYN_MERGE_DEPTH``
      - 128
-     - ``MERGE_DEPTH`` of every target
+     - ``MERGE_DEPTH`` of ``synth`` and ``synth-unit``
+   * - ``PNR_UNITS``
+     - all seven units, smallest first
+     - the units that ``pnr`` lays out
+   * - ``PNR_BLOCKS``
+     - 4
+     - ``NUM_BLOCKS`` of ``pnr`` and ``pnr-reset``
+   * - ``PNR_SAMPLE_WIDTH``
+     - 12
+     - ``SAMPLE_WIDTH`` of ``pnr`` and ``pnr-reset``
+   * - ``PNR_MERGE_DEPTH``
+     - 64
+     - ``MERGE_DEPTH`` of ``pnr`` and ``pnr-reset``
+   * - ``NUM_CORES``
+     - ``nproc``
+     - threads of the flow
 
 For example, ``make synth-unit KGL_UNIT=kgl_lane SYN_SAMPLE_WIDTH=12`` times
 the lane with 12-bit samples, and ``make synth-unit KGL_UNIT=kgl_coinc
@@ -133,44 +151,133 @@ unbuffered, and its slack after synthesis is pessimistic until
 Layout
 ------
 
-``make pnr`` runs the full flow (``finish``) on ``kgl_lane``,
-``kgl_blockbuild``, ``kgl_admit``, ``kgl_merge``, ``kgl_coinc``,
-``kgl_egress`` and ``kgl_ctrl`` one after the other, each at
-``SYN_UNIT_BLOCKS`` blocks, because the whole chip is far past 40,000 cells.
-Three units are past that size even at 4 blocks and are laid out whole.
-They are the lane (46,816 cells at 14 bits on 074fb0d), which has no block
-count to reduce, and ``kgl_coinc`` (50,675 cells, 463.6 ps of slack) and
-``kgl_ctrl`` (47,282 cells, 870.5 ps), both measured on c65f04a by
-``make synth-unit`` at its default of 4 blocks.
+The whole chip is far past the 40,000 cells that one layout run can take
+here, so ``make pnr`` lays out the seven units one by one at the smallest
+legal build: 4 blocks, 12-bit samples and a merge depth of 64. Each unit is
+taken whole. It runs the full flow (``finish``) from a clean start, with the
+same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, so every
+port has its own minimum and maximum delay. The units go in order of size.
 
-A unit passes when the flow finishes (the router stops the run on an
-unrouted net), the router's final DRC report has no violation, and OpenSTA
-on the routed netlist with its extracted parasitics finds no negative setup
-or hold slack at either corner. We read the slow corner (WC, SS, 0.63 V,
-100 C) and the fast corner (BC, FF, 0.77 V, 0 C) one after the other with
-the same script, and its reports go to ``sta_6_final_WC.rpt`` and
-``sta_6_final_BC.rpt`` beside the flow's own. Every unit's run lives in
-``build/syn/pnr``, away from the synthesis runs, and its log is
-``build/syn/pnr/<unit>.log``. Set ``PNR_UNITS`` to run fewer units and
-``NUM_CORES`` (default ``nproc``) to leave cores for others, for example
-``make pnr PNR_UNITS=kgl_admit NUM_CORES=3``.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+   * - ``kgl_merge``
+     - 12,170
+   * - ``kgl_admit``
+     - 18,327
+   * - ``kgl_egress``
+     - 25,875
+   * - ``kgl_blockbuild``
+     - 31,653
+   * - ``kgl_lane``
+     - 44,622
+   * - ``kgl_ctrl``
+     - 47,305
+   * - ``kgl_coinc``
+     - 50,675
+
+The counts are from ``make synth-unit SYN_UNIT_BLOCKS=4 SYN_SAMPLE_WIDTH=12
+SYN_MERGE_DEPTH=64`` on d31a00a. The lane has no block count, and at 4
+blocks ``kgl_ctrl`` and ``kgl_coinc`` are the smallest they can be, so these
+three are laid out past 40,000 cells. Note that a layout needs about 18 GB
+at 60,000 cells, so only one runs at a time.
+
+A unit passes when all of the following hold:
+
+- the flow finishes, which means every net is routed, because the detailed
+  route step stops the run on an unrouted net
+- the router's final DRC report (``5_route_drc.rpt``) lists no violation
+- OpenSTA on the routed netlist (``6_final.v``) with its extracted
+  parasitics finds no negative setup or hold slack at the slow corner (WC,
+  SS, 0.63 V, 100 C) and none at the fast corner (BC, FF, 0.77 V, 0 C)
+
+Both corners are read with ``syn/sta.tcl`` and ``syn/constraint.sdc``, and
+their reports are ``sta_6_final_WC.rpt`` and ``sta_6_final_BC.rpt`` beside
+the flow's own. The parasitics come from one extraction and serve both
+corners. The runs live in ``build/syn/pnr``, away from the synthesis runs,
+and the log of each is ``build/syn/pnr/<unit>_b4_w12_d64.log``. It ends with
+the flow runtime, the router DRC count and both timing summaries. Set
+``PNR_UNITS`` to run fewer units and ``NUM_CORES`` to leave cores for
+others, for example ``make pnr PNR_UNITS=kgl_admit NUM_CORES=4``.
+
+Netlist reset check
+^^^^^^^^^^^^^^^^^^^
+
+``make pnr-reset`` takes the routed ``kgl_merge`` netlist, compiles it in
+Icarus with the platform's RVT cell models (``*RVT*.v`` and ``empty.v``
+from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and runs
+``syn/kgl_merge_reset_tb.sv``. Every flop starts at X. The testbench holds
+``rst_n`` low for 4 cycles with every input idle, releases it and runs 32
+more cycles. At each falling clock edge, both in and after reset, every
+output except the two single payloads must be known. The payload flops are
+not reset and only count while their valid is set. Icarus ignores the
+``specify`` blocks of the cell models (it prints a ``sorry`` for each), so
+the run has zero delay.
+
+A unit with RAM macros would also need the models in ``rtl/macros``, which
+are written from the macros' Liberty pin lists. The full chip netlist has
+not been simulated. The top-level testbench uses classes and DPI-C, which
+need Verilator, and Verilator cannot read the UDP tables of the platform's
+flop models.
 
 Results
 -------
 
-Every figure below is at the slow corner after synthesis, with an ideal
-clock, 14-bit samples and a merge depth of 128 unless the text says
-otherwise. Each figure names the commit it was measured on. Flops do not
-include the RAM macros. Commit 2ce43ae is the first run. The later commits
-change the lane (arrival detector, hold-off and hit record), the merge pop,
-the block builder, the admission buffer, the coincidence window arrays and
-the egress scheduler pointers, so we ran the affected units again there.
-Where a unit's RTL is the same on two commits, we name the one it ran on.
+Each figure names the make target, the build and the commit it was measured
+on. Flops do not include the RAM macros. Where a unit's RTL is the same on
+two commits, we name the one it ran on. The synthesis figures are at the
+slow corner with an ideal clock, 14-bit samples and a merge depth of 128
+unless the text says otherwise.
+
+Layout
+^^^^^^
+
+``make pnr PNR_UNITS=<unit>`` at 4 blocks, 12-bit samples and a merge depth
+of 64 on commit 7c889a0 gives the following. Cells are counted on the routed
+netlist without the physical-only cells (tap, fill and decap), and the
+runtime is that of the flow alone, with ``NUM_CORES=4`` on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Nets routed
+     - Router DRC
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Runtime
+     - Result
+   * - ``kgl_merge``
+     - 12,831
+     - all
+     - 0
+     - 411.9
+     - 19.5
+     - 894.9
+     - 19.2
+     - 68 min
+     - pass
+
+In ``kgl_merge`` the worst setup path at both corners is the horizon
+compare (``ctrl_merge_horizon[1]`` to ``horizon_before_q[47]``, 11 cells).
+The worst hold paths are the input ``ctrl_merge_horizon`` into
+``horizon_q`` and the removal check of ``rst_n`` at WC. The detailed router
+needed 15 minutes for its first pass (2,887 violations) and converged in
+the later passes. The peak memory was 5.0 GB.
+
+``make pnr-reset`` passes on this layout. Every control output of the
+routed ``kgl_merge`` is known at each of the 4 cycles in reset and the 32
+cycles after it.
 
 Full chip
 ^^^^^^^^^
 
-``make synth`` on commit 2ce43ae (16 blocks) gives the following. The
+``make synth`` on commit d31a00a (16 blocks) gives the following. The
 kept instances are summed by kind.
 
 .. list-table::
@@ -182,63 +289,138 @@ kept instances are summed by kind.
      - Flops
      - Macros
    * - 16 lanes (``g_lane[*].u_lane``)
-     - 661,242
-     - 121,151.2
-     - 116,720
+     - 704,947
+     - 126,706.3
+     - 119,920
      - 96
    * - ``u_ctrl``
-     - 158,311
-     - 23,453.0
-     - 31,358
+     - 157,237
+     - 23,407.6
+     - 31,359
      - 0
    * - ``u_coinc``
-     - 145,568
-     - 19,760.4
-     - 18,639
+     - 145,353
+     - 19,699.0
+     - 18,629
      - 4
    * - ``u_blockbuild``
-     - 56,058
-     - 35,103.7
-     - 8,460
+     - 56,609
+     - 35,161.0
+     - 8,461
      - 32
    * - ``u_admit``
-     - 50,014
-     - 7,031.5
+     - 49,380
+     - 7,010.8
      - 7,199
      - 2
    * - ``u_merge``
-     - 46,596
-     - 6,375.3
-     - 6,723
+     - 45,642
+     - 6,330.9
+     - 6,728
      - 0
    * - ``u_egress``
-     - 17,168
-     - 4,089.9
-     - 1,918
+     - 17,007
+     - 4,074.0
+     - 1,907
      - 8
    * - ``u_reset_sync``
      - 5
      - 0.9
      - 2
      - 0
+   * - ``kgl_top``
+     - 3
+     - 0.4
+     - 0
+     - 0
    * - total
-     - 1,134,962
-     - 216,966.3
-     - 191,019
+     - 1,176,183
+     - 222,390.8
+     - 194,205
      - 142
 
-The worst setup slack is 445.6 ps and no endpoint fails. The worst path is
-the CFT crossing time in the lanes' ``kgl_hitdet`` (``fraction_s4`` to
-``crossing_time_s5``, 28 cells, most of them a ripple OR chain). Next come
-the delay line bound in ``kgl_coinc`` (``u_delay.bound_s1``, 472.3 ps, 25
-cells) and the path from the head valid register in ``kgl_admit`` through
-``kgl_merge`` back into the buffer's next pointers (495.1 ps, 36 cells).
-The run took 93 minutes on a shared machine, and Yosys peaked at 2.9 GB.
+Three output paths fail. ``apb_pready`` misses by 102,986.3 ps and
+``apb_pslverr`` and ``m_axis_tvalid`` by 100,400.9 ps. ``kgl_top`` gates
+these three handshakes with the synchronized reset, and that net drives
+55,038 pins (40 pF) through one inverter because synthesis does not buffer
+it. The figure is far worse than the path will be after buffering, but the
+gate would still wait for the whole reset tree, so the fix belongs in the
+RTL. The three gates need a copy of the synchronized reset of their own.
+Every other path meets. The worst is the delayed window's progress delay
+in ``kgl_coinc`` (``u_delayed.u_in_skid.out_data[102]`` to
+``progress_delay_q[0][53]``, 380.7 ps, 28 cells), followed by the delay
+line bound in the same unit (407.2 ps). The best input path has 989.7 ps.
+The run took 63 minutes, and the peak memory was 4.4 GB.
 
-The hierarchy is kept as described above, so the 16 lanes are synthesized
-one by one. They come out between 40,986 and 41,703 cells, against 44,134
-for the lane synthesized on its own on the same commit. We have not traced
-that difference.
+The 16 lanes come out between 43,736 and 44,750 cells, because the
+hierarchy is kept as described above and each lane is synthesized on its
+own. On commit 2ce43ae, before the lane changes, the full chip had
+1,134,962 cells and a worst setup slack of 445.6 ps with no failing
+endpoint. That commit did not yet gate the handshakes with the reset.
+
+Units at the layout size
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each row was measured by ``make synth-unit KGL_UNIT=<unit>
+SYN_UNIT_BLOCKS=4 SYN_SAMPLE_WIDTH=12 SYN_MERGE_DEPTH=64`` on d31a00a, and
+no endpoint fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Flops
+     - Macros
+     - Worst setup slack (ps)
+   * - ``kgl_merge``
+     - 12,170
+     - 1,643.0
+     - 1,722
+     - 0
+     - 527.0
+   * - ``kgl_admit``
+     - 18,327
+     - 2,954.2
+     - 2,825
+     - 2
+     - 309.3
+   * - ``kgl_egress``
+     - 25,875
+     - 5,036.2
+     - 4,530
+     - 6
+     - 582.5
+   * - ``kgl_blockbuild``
+     - 31,653
+     - 11,211.9
+     - 4,509
+     - 8
+     - 254.8
+   * - ``kgl_lane``
+     - 44,622
+     - 7,700.7
+     - 7,489
+     - 5
+     - 565.4
+   * - ``kgl_ctrl``
+     - 47,305
+     - 6,725.1
+     - 8,847
+     - 0
+     - 895.7
+   * - ``kgl_coinc``
+     - 50,675
+     - 7,987.0
+     - 7,890
+     - 4
+     - 463.6
+
+The worst path of ``kgl_blockbuild`` runs straight through the unit
+(``lane_build_hit_valid[2]`` to ``build_ctrl_idle``, 4 cells), so it has
+only the 444 ps between the two port budgets. In ``kgl_admit`` it is the
+horizon compare (``ctrl_admit_horizon[0]`` to ``at_horizon_s7``, 24 cells).
 
 Units at 16 blocks
 ^^^^^^^^^^^^^^^^^^
@@ -630,11 +812,14 @@ under Running, and at 16 blocks the same path has 613.0 ps.
 Not yet run
 -----------
 
-- ``make pnr`` has not been run on any unit, so no figure here is from a
-  layout, and the port delays counted from a reference flop have not been
-  checked after clock tree synthesis.
-- ``make synth`` has completed on 2ce43ae only. A full chip on a later
-  commit has not completed. The unit runs above cover the changes since.
+- ``make pnr`` has passed on ``kgl_merge`` only. ``kgl_admit``,
+  ``kgl_egress``, ``kgl_blockbuild``, ``kgl_lane``, ``kgl_ctrl`` and
+  ``kgl_coinc`` have not completed a layout.
+- ``make synth`` of the full chip fails on d31a00a with the three reset
+  gated outputs described above. It has not been run on an RTL with that
+  fixed.
+- No synthesized or routed netlist has passed a top-level test. The reset
+  check from X has been run on the routed ``kgl_merge`` only.
 - Synthesis is timed at the slow corner only. The fast corner and hold are
   checked only in the layout runs.
 - ``kgl_blockbuild`` has not been synthesized at 32 blocks, and
