@@ -217,14 +217,14 @@ $(BUILD)/sim/target1.pass: $(BUILD)/sim/kgl_lane/simv FORCE
 	@$(MAKE) --no-print-directory target1 > $(BUILD)/sim/target1.log 2>&1
 	@touch $@
 
-# Bounded proofs; each .sby file runs from the repository root
+# SymbiYosys proofs, each .sby file run from the repository root
 FORMAL_JOBS := $(patsubst dv/formal/%.sby,$(BUILD)/formal/%.pass,$(wildcard dv/formal/*.sby))
 
 formal:
 	@mkdir -p $(BUILD)/formal
 	@rm -f $(FORMAL_JOBS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(FORMAL_JOBS) > $(BUILD)/formal.log 2>&1 || true
-	@$(call summarize,formal,$(foreach job,$(FORMAL_JOBS),$(job):$(notdir $(basename $(job)))),formal: %d passed to their bounded depth$(comma) %d failed)
+	@$(call summarize,formal,$(foreach job,$(FORMAL_JOBS),$(job):$(notdir $(basename $(job)))),formal: %d proofs passed$(comma) %d failed)
 
 $(BUILD)/formal/%.pass: dv/formal/%.sby FORCE
 	@TMPDIR=/tmp sby -f -d $(BUILD)/formal/$* $< > $(BUILD)/formal/$*.log 2>&1

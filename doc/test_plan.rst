@@ -522,3 +522,164 @@ figures:
      - equal (536 accepted, 10,434 pile-up, 642 without a token, 1,944
        without a time)
      - ``make target4``
+
+Formal proofs
+-------------
+
+``make formal`` runs every ``.sby`` file in ``dv/formal/`` with SymbiYosys
+and the Bitwuzla engine. Each proof wraps one unit in a small top module that
+releases reset after the first cycle, drives the inputs freely and watches
+the outputs with reference logic of its own: a reference queue, tags counted
+per class or per block, and owner bits for buffer entries. Settings that
+software writes (reservations, caps, token depths, quanta, the high-water
+mark) are free but fixed for the whole trace, so the solver tries every value.
+Yosys takes only one boolean expression per assertion, so every property is
+written over registers of the wrapper. The main properties are also
+concurrent assertions in the units' bound checkers (see the last table), so
+Verilator checks them in every simulation as well.
+
+A proof by k-induction holds at any depth. A bounded proof holds only for the
+stated number of cycles from reset, which we chose to keep each run within
+about two minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Mode and depth
+     - Result
+   * - ``kgl_fifo_order_d2``, ``kgl_fifo_order_d5``
+     - ``kgl_fifo``, depth 2 and 5, 3-bit words
+     - words leave in order and none is lost or repeated, ``count``,
+       ``full``, ``empty`` and ``in_ready`` agree, both sides idle in the
+       first cycle after reset
+     - k-induction, 8 and 14
+     - proved
+   * - ``kgl_skid_order``
+     - ``kgl_skid``, 3-bit words
+     - the same, with at most two words held
+     - k-induction, 8
+     - proved
+   * - ``kgl_rr_arb_grant_n5``, ``kgl_rr_arb_grant_n32``
+     - ``kgl_rr_arb``, 5 and 32 requesters
+     - at most one grant, only to a requester, the right grant index, and a
+       requester that holds its request is granted within N accepted grants
+     - k-induction, 4
+     - proved
+   * - ``kgl_admit_buffer``
+     - ``kgl_admit_buffer``, 4 blocks, 4 entries
+     - an entry is never taken while held and only its owner releases it,
+       the entry counts add up, entries held beyond the reservations fit in
+       the shared pool, a block below its reservation is never refused, and
+       every block that holds singles shows its oldest one (so singles leave
+       in order and once each)
+     - bounded, 11
+     - passed
+   * - ``kgl_admit_events``
+     - ``kgl_admit``, 4 blocks, 64 entries
+     - singles reach the buffer in the order they came, every single gives
+       exactly one event 8 cycles later, and the event is ``ACCEPTED``
+       exactly when the buffer took the single
+     - bounded, 18
+     - passed
+   * - ``kgl_merge_order``
+     - ``kgl_merge``, 4 blocks
+     - merged order with ties, each block's singles released once and in
+       turn, pops only of visible heads, release below the horizon, progress
+       below the offered single
+     - bounded, 14
+     - passed
+   * - ``kgl_coinc_order``
+     - prompt ``kgl_coinc_window``, 4 blocks, all pairs
+     - records come in stream order of B and then of A (so no pair is
+       reported twice), and each record is a candidate: A before B, blocks
+       that differ, ``t(B) - t(A)`` from 0 to ``WINDOW`` and equal to the
+       time difference field
+     - bounded, 20
+     - passed
+   * - ``kgl_egress_queue``
+     - ``kgl_egress_coinc_queue``, 4 records
+     - records are read in arrival order, ``sched_pending`` and
+       ``sched_urgent`` follow the records held, ``in_ready`` stays high
+       until the queue is full
+     - bounded, 14
+     - passed
+   * - ``kgl_egress_class``
+     - ``kgl_egress_class_sched``, 4 blocks
+     - no singles-list or snapshot packet is chosen while a coincidence
+       queue is urgent, decisions come only with room, and each decision
+       takes one packet of a class that has one, with its length and block
+     - k-induction, 4
+     - proved
+   * - ``kgl_egress_issue``
+     - ``kgl_egress_issue``, 4 blocks
+     - ``tvalid``, ``tdata`` and ``tlast`` held until ``tready``, every
+       header is the next decision with its length, every body beat belongs
+       to the packet of the last header, ``tlast`` on the last beat, and
+       nothing is sent that was not decided
+     - bounded, 16
+     - passed
+
+The results above come from one ``make formal`` with two jobs on a shared
+machine under heavy load. It took 7 minutes of wall time and 4.7 minutes of
+processor time, of which the merge proof took 2.4 and the issuer proof 0.7.
+
+Every proof was also run on copies of its unit with a planted fault (a
+pointer that skips the wrap, a ready that ignores the count, a head that
+skips the RAM refill, a decision taken one beat early, a scheduler that
+ignores the urgent flag of the delayed queue, and others). Every copy failed
+its proof except one in the coincidence window, a pair list that never
+empties, which the proof does not catch within its 20 cycles.
+
+The egress is proved in three parts. The whole unit at 4 blocks reached only
+12 cycles in four minutes, too few to see two packets leave. The queue proof
+shows that a queue is urgent exactly when it holds unsent records at or above
+``HIGH_WATER``, and the scheduler proof shows that an urgent queue is never
+passed by a lower class, which together give the rule of the Classes and
+scheduling section of the specification. The issuer proof then covers the
+stream rules for any order of decisions.
+
+The buffer proof runs at 4 entries, below the legal ``MERGE_DEPTH`` of 64,
+because entries are reused only after all of them have been taken once. At 64
+entries the first reuse lies far beyond the depth the solver reaches, while
+the logic depends on the depth only through its counter widths. The whole
+``kgl_admit`` runs at 64 entries for the event accounting. Its settings never
+refill the token buckets, which keeps the refill multipliers constant, so a
+bucket with a depth of 1 to 3 drops once its tokens are used up.
+
+The buffer takes the shared pool from the reservations through two
+registers, so for two cycles after reset it still uses a pool computed
+without them. A single offered in those cycles could take a shared entry that
+does not exist. The wrapper therefore starts offers two cycles after reset.
+In ``kgl_admit`` no single reaches the buffer before the seventh cycle.
+
+The coincidence proof feeds the prompt window, with a window of half a
+sample, a stream in merged order in which every single carries its place in
+the stream, and a progress that never passes a single still to come. The
+first two records with different B leave in cycle 19, which sets the depth.
+The delayed window and the kill-all and highest-energy policies are not
+proved.
+
+The checkers carry these properties as concurrent assertions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Assertions added
+   * - ``kgl_fifo_chk``, ``kgl_skid_chk``
+     - ``a_data_in_order`` against a reference queue
+   * - ``kgl_rr_arb_chk``
+     - none (``a_fair`` and the grant shape were already there)
+   * - ``kgl_admit_chk``
+     - ``release_owner``, ``release_in_order`` (entries per block),
+       ``release_once`` (rising release times per block),
+       ``shared_within_pool``, ``event_accepted``
+   * - ``kgl_coinc_chk``
+     - ``a_prompt_once`` (records in merged order of B, then of A)
+   * - ``kgl_egress_chk``
+     - ``a_prompt_record`` and ``a_delayed_record`` (every coincidence
+       packet carries the next accepted record, beat for beat),
+       ``a_coinc_not_displaced``

@@ -101,6 +101,98 @@ module kgl_admit_chk
     end
   end
 
+  // Owner of each held entry, and each block's entries in the order taken
+  logic [MERGE_DEPTH-1:0][BLOCK_INDEX_W-1:0] owner_q;
+  logic [NUM_BLOCKS-1:0][MERGE_DEPTH-1:0][INDEX_W-1:0] order_q;
+  logic [NUM_BLOCKS-1:0][INDEX_W-1:0] order_first_q;
+  logic [NUM_BLOCKS-1:0][INDEX_W-1:0] order_last_q;
+  logic [NUM_BLOCKS-1:0] released_valid_q;
+  kgl_time_t [NUM_BLOCKS-1:0] released_time_q;
+  logic accept_q;
+
+  always_ff @(posedge clk) begin
+    if (buffer_accept) begin
+      owner_q[buffer_alloc_entry] <= offer_block;
+      order_q[offer_block][order_last_q[offer_block]] <= buffer_alloc_entry;
+    end
+    if (merge_admit_pop_valid) begin
+      released_time_q[pop_block] <= admit_merge_head[pop_block].time_stamp;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_first_q <= '0;
+      order_last_q <= '0;
+      released_valid_q <= '0;
+      accept_q <= 1'b0;
+    end else begin
+      if (buffer_accept) begin
+        order_last_q[offer_block] <= order_last_q[offer_block] + 1'b1;
+      end
+      if (merge_admit_pop_valid) begin
+        order_first_q[pop_block] <= order_first_q[pop_block] + 1'b1;
+      end
+
+      // A sync may move the time base only while the unit is idle
+      if (admit_ctrl_idle) begin
+        released_valid_q <= '0;
+      end else if (merge_admit_pop_valid) begin
+        released_valid_q[pop_block] <= 1'b1;
+      end
+      accept_q <= buffer_accept;
+    end
+  end
+
+  // Entries held beyond the reservations
+  // After a change of the reservations the check waits until the buffer has
+  // drained and the two cycles the buffer needs to see them have passed,
+  // because entries taken under the old ones may exceed the new pool.
+  logic [NUM_BLOCKS-1:0][RESERVED_W-1:0] reserved_q;
+  logic reserved_change;
+  logic [1:0] reserved_change_q;
+  logic reserved_moved_q;
+  logic [COUNT_W+BLOCK_INDEX_W:0] beyond_reserved;
+
+  always_comb begin
+    reserved_change = 1'b0;
+    for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+      if (ctrl_admit_share_cfg[block].reserved != reserved_q[block]) begin
+        reserved_change = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_change_q <= '1;
+      reserved_moved_q  <= 1'b1;
+    end else begin
+      reserved_change_q <= {reserved_change_q[0], reserved_change};
+      if (reserved_change) begin
+        reserved_moved_q <= 1'b1;
+      end else if (buffer_occupied == '0 && reserved_change_q == '0) begin
+        reserved_moved_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+      reserved_q[block] <= ctrl_admit_share_cfg[block].reserved;
+    end
+  end
+
+  always_comb begin
+    beyond_reserved = '0;
+    for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+      if (32'(buffer_occupancy[block]) > 32'(ctrl_admit_share_cfg[block].reserved)) begin
+        beyond_reserved = beyond_reserved + (COUNT_W + BLOCK_INDEX_W + 1)'(
+            32'(buffer_occupancy[block]) - 32'(ctrl_admit_share_cfg[block].reserved));
+      end
+    end
+  end
+
   // Entry accounting
   entry_total :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -124,6 +216,30 @@ module kgl_admit_chk
   within_limits :
   assert property (@(posedge clk) disable iff (!rst_n) !buffer_accept || offer_within_limits)
   else $error("block %0d written beyond reservation and cap", offer_block);
+
+  release_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_admit_pop_valid |-> owner_q[buffer_release_entry] == pop_block)
+  else $error("entry %0d released by block %0d", buffer_release_entry, pop_block);
+
+  release_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_admit_pop_valid |-> buffer_release_entry == order_q[pop_block][order_first_q[pop_block]])
+  else $error("block %0d released entry %0d out of turn", pop_block, buffer_release_entry);
+
+  release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_admit_pop_valid && released_valid_q[pop_block] |->
+      time_before(
+      released_time_q[pop_block], admit_merge_head[pop_block].time_stamp
+  ))
+  else $error("block %0d released a single at or before its previous one", pop_block);
+
+  shared_within_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !reserved_moved_q && 32'(reserved_sum) <= MERGE_DEPTH |->
+      32'(beyond_reserved) <= MERGE_DEPTH - 32'(reserved_sum))
+  else $error("blocks hold %0d entries beyond their reservations", beyond_reserved);
 
   // With legal reservations a block below its own is never refused
   reservation_kept :
@@ -169,6 +285,11 @@ module kgl_admit_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       admit_ctrl_event.valid == single_history_q[LATENCY-1])
   else $error("event without a single or single without an event");
+
+  event_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit_ctrl_event.valid |-> (admit_ctrl_event.kind == SINGLE_ACCEPTED) == accept_q)
+  else $error("event kind disagrees with the buffer");
 
   // The late rule assumes the horizon steps at most once per cycle in flight
   horizon_step_in_flight :

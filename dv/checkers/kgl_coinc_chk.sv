@@ -108,6 +108,37 @@ module kgl_coinc_chk
       coinc_egress_prompt.single_b.time_stamp, prompt_last_q
   ));
 
+  // Prompt records in merged order of B, then of A, so no pair comes twice
+  kgl_time_t prompt_last_a_q;
+  logic [BLOCK_W-1:0] prompt_last_block_a_q;
+  logic [BLOCK_W-1:0] prompt_last_block_b_q;
+  logic prompt_b_after;
+  logic prompt_b_same;
+  logic prompt_a_after;
+
+  always_ff @(posedge clk) begin
+    if (prompt_sent) begin
+      prompt_last_a_q       <= coinc_egress_prompt.single_a.time_stamp;
+      prompt_last_block_a_q <= coinc_egress_prompt.single_a.block;
+      prompt_last_block_b_q <= coinc_egress_prompt.single_b.block;
+    end
+  end
+
+  assign prompt_b_same = (coinc_egress_prompt.single_b.time_stamp == prompt_last_q) &&
+      (coinc_egress_prompt.single_b.block == prompt_last_block_b_q);
+  assign prompt_b_after = time_before(
+      prompt_last_q, coinc_egress_prompt.single_b.time_stamp
+  ) || ((coinc_egress_prompt.single_b.time_stamp == prompt_last_q) &&
+        (coinc_egress_prompt.single_b.block > prompt_last_block_b_q));
+  assign prompt_a_after = time_before(
+      prompt_last_a_q, coinc_egress_prompt.single_a.time_stamp
+  ) || ((coinc_egress_prompt.single_a.time_stamp == prompt_last_a_q) &&
+        (coinc_egress_prompt.single_a.block > prompt_last_block_a_q));
+
+  a_prompt_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prompt_sent && prompt_seen_q |-> prompt_b_after || (prompt_b_same && prompt_a_after));
+
   // Delayed records
   a_delayed_kind :
   assert property (@(posedge clk) disable iff (!rst_n)

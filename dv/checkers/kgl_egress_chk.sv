@@ -237,6 +237,122 @@ module kgl_egress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       delayed_held >= 32'(delayed_occupancy) && delayed_held <= 32'(delayed_occupancy) + IN_ISSUE_MAX);
 
+  // Coincidence packets carry the accepted records in order
+  localparam int unsigned RECORD_SLOTS = 128;
+  localparam int unsigned SLOT_W = $clog2(RECORD_SLOTS);
+
+  function automatic logic [63:0] record_beat(input kgl_coinc_t record, input kgl_packet_e kind,
+                                              input logic [1:0] index);
+    logic [63:0] beat;
+    beat = '0;
+    case (index)
+      2'd0: begin
+        beat[63:60] = kind;
+        beat[59:52] = 8'd3;
+        beat[51:47] = record.single_a.block;
+        beat[46:42] = record.single_b.block;
+        beat[41:26] = record.time_difference;
+      end
+      2'd1: begin
+        beat[63:56] = record.single_a.crystal;
+        beat[53:0]  = record.single_a.time_stamp;
+      end
+      default: begin
+        beat[63:48] = record.single_a.energy;
+        beat[47:32] = record.single_b.energy;
+        beat[31:24] = record.single_b.crystal;
+        beat[22:20] = record.single_a.flags[2:0];
+        beat[18:16] = record.single_b.flags[2:0];
+      end
+    endcase
+    return beat;
+  endfunction
+
+  kgl_coinc_t [RECORD_SLOTS-1:0] prompt_slot_q;
+  kgl_coinc_t [RECORD_SLOTS-1:0] delayed_slot_q;
+  logic [SLOT_W-1:0] prompt_slot_in_q;
+  logic [SLOT_W-1:0] prompt_slot_out_q;
+  logic [SLOT_W-1:0] delayed_slot_in_q;
+  logic [SLOT_W-1:0] delayed_slot_out_q;
+  logic prompt_beat;
+  logic delayed_beat;
+
+  assign prompt_beat  = beat_sent && beat_type == PACKET_PROMPT;
+  assign delayed_beat = beat_sent && beat_type == PACKET_DELAYED;
+
+  always_ff @(posedge clk) begin
+    if (coinc_egress_prompt_valid && egress_coinc_prompt_ready) begin
+      prompt_slot_q[prompt_slot_in_q] <= coinc_egress_prompt;
+    end
+    if (coinc_egress_delayed_valid && egress_coinc_delayed_ready) begin
+      delayed_slot_q[delayed_slot_in_q] <= coinc_egress_delayed;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prompt_slot_in_q   <= '0;
+      prompt_slot_out_q  <= '0;
+      delayed_slot_in_q  <= '0;
+      delayed_slot_out_q <= '0;
+    end else begin
+      if (coinc_egress_prompt_valid && egress_coinc_prompt_ready) begin
+        prompt_slot_in_q <= prompt_slot_in_q + 1'b1;
+      end
+      if (coinc_egress_delayed_valid && egress_coinc_delayed_ready) begin
+        delayed_slot_in_q <= delayed_slot_in_q + 1'b1;
+      end
+      if (prompt_beat && m_axis_tlast) begin
+        prompt_slot_out_q <= prompt_slot_out_q + 1'b1;
+      end
+      if (delayed_beat && m_axis_tlast) begin
+        delayed_slot_out_q <= delayed_slot_out_q + 1'b1;
+      end
+    end
+  end
+
+  a_prompt_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prompt_beat |-> prompt_slot_in_q != prompt_slot_out_q &&
+      m_axis_tdata == record_beat(
+      prompt_slot_q[prompt_slot_out_q], PACKET_PROMPT, beat_index[1:0]
+  ));
+  a_delayed_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delayed_beat |-> delayed_slot_in_q != delayed_slot_out_q &&
+      m_axis_tdata == record_beat(
+      delayed_slot_q[delayed_slot_out_q], PACKET_DELAYED, beat_index[1:0]
+  ));
+
+  // A coincidence queue at its high-water mark is never passed by a lower
+  // class. The scheduler's picks and the mark are read through hierarchical
+  // names, to keep the bind unchanged.
+  logic [6:0] prompt_unclaimed_q;
+  logic [6:0] delayed_unclaimed_q;
+  logic       coinc_at_mark;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prompt_unclaimed_q  <= '0;
+      delayed_unclaimed_q <= '0;
+    end else begin
+      prompt_unclaimed_q <= prompt_unclaimed_q +
+          7'(coinc_egress_prompt_valid && egress_coinc_prompt_ready) -
+          7'(u_class_sched.prompt_take);
+      delayed_unclaimed_q <= delayed_unclaimed_q +
+          7'(coinc_egress_delayed_valid && egress_coinc_delayed_ready) -
+          7'(u_class_sched.delayed_take);
+    end
+  end
+
+  assign coinc_at_mark =
+      (prompt_unclaimed_q != '0 && 7'(prompt_occupancy) >= u_prompt_queue.high_water) ||
+      (delayed_unclaimed_q != '0 && 7'(delayed_occupancy) >= u_delayed_queue.high_water);
+
+  a_coinc_not_displaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coinc_at_mark |-> !u_class_sched.singles_take && !u_class_sched.snap_take);
+
   // Singles list: an enabled single is written or reported as a drop, and
   // only a full queue drops
   logic [INDEX_W-1:0] singles_in_block;

@@ -32,6 +32,33 @@ module kgl_fifo_chk #(
     rst_n_past <= rst_n;
   end
 
+  // Reference queue
+  localparam int unsigned REF_PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [    WIDTH-1:0] expected_q    [DEPTH];
+  logic [REF_PTR_W-1:0] expected_wr_q;
+  logic [REF_PTR_W-1:0] expected_rd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_wr_q <= '0;
+      expected_rd_q <= '0;
+    end else begin
+      if (push) begin
+        expected_wr_q <= (int'(expected_wr_q) == int'(DEPTH) - 1) ? '0 : expected_wr_q + 1'b1;
+      end
+      if (pop) begin
+        expected_rd_q <= (int'(expected_rd_q) == int'(DEPTH) - 1) ? '0 : expected_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && push) begin
+      expected_q[expected_wr_q] <= in_data;
+    end
+  end
+
   // Under a random initial state the synchronized reset can start low with no
   // falling edge, so reset values are only checked once a reset edge was seen
   logic reset_seen;
@@ -52,6 +79,10 @@ module kgl_fifo_chk #(
   assert property (out_valid && !out_ready |=> out_valid);
   a_out_data_stable :
   assert property (out_valid && !out_ready |=> $stable(out_data));
+
+  // Words leave in order, none lost or repeated
+  a_data_in_order :
+  assert property (out_valid |-> out_data == expected_q[expected_rd_q]);
 
   // Occupancy
   a_no_overflow :

@@ -33,6 +33,21 @@ module kgl_skid_chk #(
     rst_n_past <= rst_n;
   end
 
+  // Reference queue of the two words
+  logic [WIDTH-1:0] expected_q[2];
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      expected_q[0] <= expected_q[1];
+    end
+    if (push && (occupancy_q - 2'(pop) == 2'd0)) begin
+      expected_q[0] <= in_data;
+    end
+    if (push && (occupancy_q - 2'(pop) == 2'd1)) begin
+      expected_q[1] <= in_data;
+    end
+  end
+
   // Under a random initial state the synchronized reset can start low with no
   // falling edge, so reset values are only checked once a reset edge was seen
   logic reset_seen;
@@ -53,6 +68,10 @@ module kgl_skid_chk #(
   assert property (out_valid && !out_ready |=> out_valid);
   a_out_data_stable :
   assert property (out_valid && !out_ready |=> $stable(out_data));
+
+  // Words leave in order, none lost or repeated
+  a_data_in_order :
+  assert property (out_valid |-> out_data == expected_q[0]);
 
   // Two entries and full throughput
   a_no_overflow :

@@ -14,15 +14,14 @@ module kgl_merge_order_top
   localparam int unsigned NUM_BLOCKS = 4;
   localparam int unsigned SEQ_W = 3;
 
-  // Reset in the first cycle only
   logic rst_n;
-  logic started_q = 1'b0;
+  logic running;
 
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  assign rst_n = started_q;
+  kgl_formal_reset u_reset (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .running(running)
+  );
 
   // Time base
   // The horizon steps every cycle, which keeps times constant per step and
