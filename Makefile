@@ -13,7 +13,9 @@ RTL_F := rtl/kgl_rtl.f
 SIM_F := rtl/kgl_sim.f
 DV_F := dv/kgl_dv.f
 VLT := lint/kgl.vlt
-SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv dv/checkers/*.sv) $(RTL_F) $(SIM_F) $(DV_F) $(VLT)
+# Cover point files go into the coverage builds only
+SOURCES := $(filter-out %_cov.sv dv/checkers/kgl_cov_bind.sv,$(wildcard rtl/*.sv rtl/*/*.sv dv/checkers/*.sv)) \
+  $(RTL_F) $(SIM_F) $(DV_F) $(VLT)
 
 comma := ,
 
@@ -243,6 +245,47 @@ mutants:
 	@MUTANT_WORK=$(abspath $(BUILD))/mutants MUTANT_TESTS="$(MUTANT_TESTS)" \
 	  MUTANT_KNOWN="$(MUTANT_KNOWN)" \
 	  MUTANT_JOBS=$(JOBS) dv/mutants/run.sh $(MUTANT_IDS)
+
+# Coverage: every test on seed 1, built with line, branch and cover property
+# points in a folder of its own, then merged and checked against the floor
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_TESTS := $(notdir $(TESTS))
+COVERAGE_STAMPS := $(foreach test,$(COVERAGE_TESTS),$(COVERAGE_BUILD)/sim/$(test)/seed1.pass)
+COVERAGE_ITEMS := $(foreach test,$(COVERAGE_TESTS),\
+  $(COVERAGE_BUILD)/sim/$(test)/seed1.pass:$(call test_top,$(test))/seed=1)
+COVERAGE_DATA := $(foreach test,$(COVERAGE_TESTS),$(COVERAGE_BUILD)/sim/$(test)/coverage.dat)
+COVERAGE_SOURCES := $(sort $(wildcard dv/checkers/kgl_*_cov.sv)) dv/checkers/kgl_cov_bind.sv
+COVERAGE_FLOOR ?= 90
+
+# Misses listed in the README: lines or branches for the floor of rtl/, and
+# module.label for a cover point
+COVERAGE_KNOWN_MISS ?= kgl_top_cov.c_reset_in_packet_stalled kgl_top_cov.c_commit_block_buffered \
+  kgl_top_cov.c_delayed_queue_full_long_stall
+
+ifeq ($(KGL_COVERAGE),1)
+VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
+$(foreach test,$(COVERAGE_TESTS),\
+  $(eval SRCS_$(test) := $(filter-out $(COVERAGE_SOURCES),$(SRCS_$(test))) $(COVERAGE_SOURCES)))
+endif
+
+.PHONY: coverage
+coverage:
+	@mkdir -p $(COVERAGE_BUILD)/sim
+	@rm -f $(COVERAGE_STAMPS) $(COVERAGE_DATA) $(COVERAGE_BUILD)/merged.dat
+	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COVERAGE_BUILD) KGL_COVERAGE=1 \
+	  $(COVERAGE_STAMPS) > $(BUILD)/coverage.log 2>&1 || true
+	@status=0; \
+	{ $(call summarize,coverage-runs,$(COVERAGE_ITEMS),coverage runs: %d passed$(comma) %d failed); } \
+	  || status=1; \
+	found=; for data in $(COVERAGE_DATA); do [ ! -f $$data ] || found="$$found $$data"; done; \
+	[ -z "$$found" ] || verilator_coverage -write $(COVERAGE_BUILD)/merged.dat $$found \
+	  >> $(BUILD)/coverage.log 2>&1 || status=1; \
+	$(PYTHON) dv/coverage/kgl_coverage.py --floor $(COVERAGE_FLOOR) \
+	  --exclusions dv/coverage/exclusions --known-miss "$(COVERAGE_KNOWN_MISS)" \
+	  --merged $(COVERAGE_BUILD)/merged.dat --data $(COVERAGE_DATA) \
+	  --covers $(COVERAGE_SOURCES) | tee $(BUILD)/coverage.summary; \
+	[ $${PIPESTATUS[0]} -eq 0 ] || status=1; \
+	exit $$status
 
 FORCE:
 
