@@ -384,6 +384,322 @@ Cover points
    * - block flooded at 20 M pulses/s
      - ``kgl_top_isolation``
 
+Coverage
+--------
+
+``make coverage`` builds every unit, lane and top-level test a second time in
+``$(BUILD)/coverage`` with Verilator line, branch and cover property points
+(``--coverage-line --coverage-user``) and runs each once, on seed 1, with the
+plusargs of ``make test``. The data of all runs is merged with
+``verilator_coverage``, and ``dv/coverage/kgl_coverage.py`` prints one line
+per RTL folder and one for the whole of ``rtl/``. A line or branch counts as
+hit when any instance in any build reaches it, so the figures count source
+lines, not instances. Branches are the arms of every ``if``, ``case`` and
+``?:`` that Verilator instruments. The cover properties are in
+``dv/checkers/kgl_*_cov.sv``, bound by ``dv/checkers/kgl_cov_bind.sv``, and
+are compiled into the coverage builds only.
+
+The target fails when lines or branches of ``rtl/`` are below 90%, when a
+cover property is never hit or missing from the data, and when a run fails or
+leaves no data. A miss named in ``COVERAGE_KNOWN_MISS`` (``lines``,
+``branches`` or ``module.label``) is printed as known instead and must be
+listed in the README's known issues. ``kgl_coverage.py --misses`` lists every
+line and branch that no run reached.
+
+Exclusions
+^^^^^^^^^^
+
+``dv/coverage/exclusions`` names each excluded range of lines with its reason.
+Ranges are given by line number, so they must be checked again when the file
+changes. The file holds 15 ranges (111 lines) of three kinds:
+
+* Constant functions that only compute a ``localparam`` (the macro choice of
+  the two RAM wrappers and the reciprocal seed table of ``kgl_build_anger``).
+  They run while the design elaborates and never in simulation.
+* Function branches that end in ``return``. Verilator 5.052 never counts such
+  a branch, however often it runs, as
+  ``dv/tests/cases/verilator_return_coverage.sv`` shows in 20 lines. Once a
+  function assigns its result instead of returning, its exclusion can go.
+* Arms that no legal state or request reaches: the default arms of two reset
+  state machines, the walk table and absent block requests at the block
+  builder's tables (the APB slave answers them with ``pslverr``), and the
+  default arm of the block builder's event decode in the counters.
+
+A feature that no test reaches is never excluded.
+
+Cover properties
+^^^^^^^^^^^^^^^^
+
+Every cover point of the table above is one or more cover properties, and the
+lane cases add a few of their own. The Hit column gives the tests whose seed-1
+coverage run hit the property.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Property
+     - Cover point
+     - Hit
+   * - ``kgl_top_cov.c_apb_first_cycle``
+     - APB access whose setup phase is the first cycle after reset
+     - ``kgl_top_reset``
+   * - ``kgl_top_cov.c_apb_pending_at_reset_end``
+     - APB access pending when reset ends
+     - ``kgl_top_reset``
+   * - ``kgl_ctrl_apb_cov.c_error_misaligned``
+     - ``pslverr`` for ``paddr[1:0]`` other than 0
+     - ``kgl_top_reset``
+   * - ``kgl_ctrl_apb_cov.c_error_block_range``
+     - ``pslverr`` for a block at or above ``NUM_BLOCKS``
+     - ``kgl_top_reset``
+   * - ``kgl_ctrl_apb_cov.c_error_unmapped``
+     - ``pslverr`` for an address outside the map
+     - ``kgl_top_reset``
+   * - ``kgl_ctrl_apb_cov.c_error_read_only``
+     - ``pslverr`` for a write to a read-only register
+     - ``kgl_top_reset``
+   * - ``kgl_ctrl_apb_cov.c_error_strobe``
+     - ``pslverr`` for a write with ``pstrb`` other than ``4'b1111``
+     - ``kgl_top_reset``
+   * - ``kgl_ctrl_apb_cov.c_error_run_static``
+     - ``pslverr`` for a run-static write while running or not idle
+     - ``kgl_top_static``
+   * - ``kgl_ctrl_apb_cov.c_error_coinc_setting``
+     - ``pslverr`` for an illegal ``COINC_DELAY`` or ``COINC_WINDOW``
+     - ``kgl_top_reset``
+   * - ``kgl_ctrl_apb_cov.c_error_table_range``
+     - ``pslverr`` for a ``TABLE_DATA`` access out of range
+     - ``kgl_top_reset``
+   * - ``kgl_top_cov.c_reset_in_packet_stalled``
+     - reset with a packet in flight and ``tready`` low
+     - not hit
+   * - ``kgl_top_cov.c_lane_skew_0`` to ``c_lane_skew_3``
+     - lane skew of 0, 1, 2 and 3 cycles against lane 0
+     - ``kgl_top_static``, ``kgl_top_time``
+   * - ``kgl_ctrl_cov.c_sync_accepted``
+     - sync accepted
+     - ``kgl_top_isolation``, ``kgl_top_reconfig`` and 2 more
+   * - ``kgl_ctrl_cov.c_sync_ignored_in_run``
+     - sync ignored in a run
+     - ``kgl_top_time``
+   * - ``kgl_ctrl_cov.c_sync_ignored_not_idle``
+     - sync ignored with singles in flight
+     - ``kgl_top_time``
+   * - ``kgl_top_cov.c_prompt_across_wrap``
+     - 48-bit wrap inside a prompt window
+     - ``kgl_top_reconfig``
+   * - ``kgl_top_cov.c_delayed_across_wrap``
+     - 48-bit wrap inside a delayed window
+     - ``kgl_top_reconfig``
+   * - ``kgl_top_cov.c_equal_times``
+     - equal times from two blocks, one after the other in merged order
+     - ``kgl_top_backlog``, ``kgl_top_holdoff32`` and 9 more
+   * - ``kgl_top_cov.c_killed_kill_all``
+     - candidates killed under kill all
+     - ``kgl_top_pairs``
+   * - ``kgl_top_cov.c_killed_highest``
+     - candidates killed under highest energy
+     - ``kgl_top_pairs``
+   * - ``kgl_top_cov.c_pair_map_excluded``
+     - two singles within the window whose blocks the pair map excludes
+     - ``kgl_top_pairs``
+   * - ``kgl_top_cov.c_energy_outside_window``
+     - single outside the energy window
+     - ``kgl_top_pairs``
+   * - ``kgl_top_cov.c_delayed_negative_difference``
+     - delayed record with a negative time difference
+     - ``kgl_top_backlog``, ``kgl_top_holdoff32`` and 7 more
+   * - ``kgl_top_cov.c_prompt_queue_full_stalled``
+     - prompt queue full with the link stalled
+     - ``kgl_top_backlog``, ``kgl_top_reconfig``
+   * - ``kgl_top_cov.c_delayed_queue_full_long_stall``
+     - delayed queue full after 4,096 cycles of link stall
+     - not hit
+   * - ``kgl_top_cov.c_merge_held_long_stall``
+     - merge held by the coincidence unit after 4,096 cycles of link stall
+     - ``kgl_top_backlog``
+   * - ``kgl_top_cov.c_singles_list_drop``
+     - singles-list entry dropped at the egress
+     - ``kgl_top_counters``, ``kgl_top_snapshot`` and 1 more
+   * - ``kgl_top_cov.c_crystal_disabled``
+     - disabled crystal
+     - ``kgl_top_chain``, ``kgl_top_counters`` and 1 more
+   * - ``kgl_top_cov.c_hit_negative_channel``
+     - hit with a negative channel energy
+     - ``kgl_top_backlog``, ``kgl_top_counters`` and 8 more
+   * - ``kgl_hitdet_cov.c_holdoff_longest``
+     - hit opened with an effective hold-off of 192 instants
+     - ``kgl_top_holdoff32``
+   * - ``kgl_ctrl_frame_cov.c_frame_mark_merged``
+     - frame boundary merged into a queued mark
+     - ``kgl_top_backlog``
+   * - ``kgl_ctrl_cov.c_frame_mark_sent``
+     - frame mark sent
+     - ``kgl_top_backlog``, ``kgl_top_chain`` and 3 more
+   * - ``kgl_snapshot_cov.c_snapshot_pre_zero``
+     - snapshot with PRE 0
+     - ``kgl_lane_edges``, ``kgl_top_snapshot``
+   * - ``kgl_snapshot_cov.c_snapshot_post_beyond_holdoff``
+     - snapshot with POST beyond the hold-off
+     - ``kgl_lane_edges``, ``kgl_top_counters`` and 1 more
+   * - ``kgl_snapshot_cov.c_snapshot_prescaled_out``
+     - hit skipped by the snapshot prescaler
+     - ``kgl_top_snapshot``
+   * - ``kgl_snapshot_cov.c_snapshot_longest``
+     - snapshot of 32 words, where a clamped ``PRE + POST`` lands
+     - ``kgl_top_snapshot``
+   * - ``kgl_snapshot_cov.c_snapshot_no_room``
+     - snapshot refused for packet buffer space
+     - ``kgl_top_counters``, ``kgl_top_snapshot``
+   * - ``kgl_snapshot_cov.c_snapshot_queue_limit``
+     - snapshot refused at the limit of 16 waiting
+     - ``kgl_top_snapshot``
+   * - ``kgl_hitdet_cov.c_pileup_in_cft_delay``
+     - second pulse inside the CFT delay
+     - ``kgl_lane``, ``kgl_top_snapshot``
+   * - ``kgl_top_cov.c_commit_block_buffered``
+     - commit acknowledged while the block has singles in the buffer
+     - not hit
+   * - ``kgl_top_cov.c_commit_coinc_busy``
+     - commit acknowledged while the coincidence unit holds singles
+     - ``kgl_top_reconfig``
+   * - ``kgl_top_cov.c_block_flooded``
+     - 6 or more arrivals of one block in 64 instants (about 10 M/s)
+     - ``kgl_top_isolation``
+   * - ``kgl_top_cov.c_admission_drop``
+     - single refused by the token bucket
+     - ``kgl_top_chain``, ``kgl_top_isolation`` and 1 more
+   * - ``kgl_lane_cov.c_hit_stuck``
+     - hit flagged stuck
+     - ``kgl_lane``, ``kgl_lane_edges`` and 1 more
+   * - ``kgl_lane_cov.c_hit_overrange``
+     - hit flagged overrange
+     - ``kgl_lane``, ``kgl_top_counters``
+   * - ``kgl_lane_cov.c_hit_pileup_flagged``
+     - hit flagged pile-up with pile-up reject off
+     - ``kgl_lane``, ``kgl_top_backlog`` and 10 more
+   * - ``kgl_lane_cov.c_hit_double_mwd``
+     - hit with double MWD
+     - ``kgl_lane``, ``kgl_top_counters``
+   * - ``kgl_hitdet_cov.c_pileup_double_mwd``
+     - pile-up arrival with double MWD
+     - ``kgl_lane``, ``kgl_top_counters``
+   * - ``kgl_hitdet_cov.c_drain_arrival``
+     - arrival during a drain or settle
+     - ``kgl_lane``, ``kgl_lane_random`` and 4 more
+   * - ``kgl_lane_cov.c_drain_loss``
+     - hit lost to a drain
+     - ``kgl_lane``, ``kgl_lane_commit_error`` and 6 more
+   * - ``kgl_lane_cov.c_tag_error``
+     - lane tag error
+     - ``kgl_lane``, ``kgl_lane_commit_error`` and 3 more
+   * - ``kgl_lane_cov.c_no_time``
+     - hit without a CFT time
+     - ``kgl_lane``, ``kgl_top_isolation`` and 1 more
+
+
+Measured coverage
+^^^^^^^^^^^^^^^^^
+
+Every one of the 29 tests of ``make test`` (8 unit, 8 lane and 13 top-level)
+was built with coverage and run once on seed 1, with the commands that
+``make coverage`` uses, and every run passed. The RTL of three files
+(``kgl_hitdet``, ``kgl_lane`` and ``kgl_ctrl_time``) changed between those
+builds, so for each of them only the builds of its most common version were
+counted. Counting every build instead gives 99.4% of lines and 98.6% of
+branches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Folder
+     - Lines hit
+     - Lines
+     - Branches hit
+     - Branches
+   * - ``rtl/common``
+     - 89 of 89
+     - 100.0%
+     - 40 of 40
+     - 100.0%
+   * - ``rtl/core``
+     - 1,327 of 1,331
+     - 99.7%
+     - 450 of 456
+     - 98.7%
+   * - ``rtl/ctrl``
+     - 642 of 651
+     - 98.6%
+     - 172 of 176
+     - 97.7%
+   * - ``rtl/lane``
+     - 998 of 1,002
+     - 99.6%
+     - 330 of 332
+     - 99.4%
+   * - ``rtl/macros``
+     - 12 of 12
+     - 100.0%
+     - 10 of 10
+     - 100.0%
+   * - ``rtl/``
+     - 3,068 of 3,085
+     - 99.4%
+     - 1,002 of 1,014
+     - 98.8%
+
+52 of the 55 cover properties were hit. The lines and branches that no run
+reaches are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Feature
+     - Where
+     - Stimulus that would reach it
+   * - singles buffer full, and reservations that fill the whole buffer
+     - ``kgl_admit`` lines 333-334, ``kgl_admit_buffer`` branch 327,
+       ``kgl_ctrl_block`` lines 179-181
+     - ``RESERVED`` and ``CAP`` set on some blocks, the merge held by a long
+       link stall at full rate
+   * - two singles or counter events of one block in consecutive cycles
+     - ``kgl_admit`` lines 221-222, ``kgl_ctrl_event_bank`` branch 78
+     - two hits of one block queued in the block builder, which may not be
+       reachable
+   * - a ``TABLE_DATA`` access that waits for a free table cycle
+     - ``kgl_build_tables`` branches 313 and 331
+     - table accesses to a block that carries traffic
+   * - a quantum or a singles weight of 0
+     - ``kgl_egress_class_sched`` branch 151, ``kgl_egress_singles_sched``
+       branch 69, ``kgl_ctrl_regs`` lines 148-149
+     - ``QUANTUM`` and a block weight written as 0
+   * - ``WINDOW_OVERFLOWS`` and ``DELAY_LINE_DROPS``
+     - ``kgl_ctrl_counters`` lines 270 and 273
+     - more than 28 M singles/s
+   * - lock found again before a timed drain shows
+     - ``kgl_hitdet`` lines 524-528
+     - a tag error that starts a timed drain, with the lock back within two
+       cycles of the drain's first time base step
+   * - an arrival whose instant belongs to the previous configuration
+     - ``kgl_hitdet`` branch 567
+     - an arrival in the instants around an apply
+   * - ``PRE + POST`` of 0 at the controller
+     - ``kgl_ctrl_block`` lines 328-329
+     - ``SNAP_PRE`` and ``SNAP_POST`` of 0 on a block with snapshots on
+   * - a visited class that neither sends nor leaves, a block word with no
+       writable field
+     - ``kgl_egress_class_sched`` branch 175, ``kgl_ctrl_block`` line 206
+     - none known, possibly unreachable
+
+The coverage builds took 8,300 s of wall time in all (40 s for a small unit
+to 1,224 s for the 32-block top level) and the runs 920 s, two at a time on
+a shared 8-core machine under a load of about 18. A run with coverage takes
+1.3 to 2.1 times the CPU time of the same run without it. Because
+``make coverage`` builds every test a second time, its cost in CI is close to
+that of the builds of ``make test``.
+
 Running
 -------
 
