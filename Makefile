@@ -106,7 +106,7 @@ MODEL_CHECKS := model-check wavegen-check target1
 SEEDS ?= 1 2 3
 
 # Failing tests kept in the suite, by top module name (see the README)
-KNOWN_FAILS ?=
+KNOWN_FAILS ?= tb_kgl_lane_relock_start
 TEST_TIMEOUT ?= 1200
 
 $(foreach test,$(TESTS),$(eval TEST_DIR_$(notdir $(test)) := $(test)))
@@ -249,7 +249,8 @@ mutants:
 # Coverage: every test on seed 1, built with line, branch and cover property
 # points in a folder of its own, then merged and checked against the floor
 COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_TESTS := $(notdir $(TESTS))
+# A test in KNOWN_FAILS stops early and leaves no data, so it is left out
+COVERAGE_TESTS := $(filter-out $(patsubst tb_%,%,$(KNOWN_FAILS)),$(notdir $(TESTS)))
 COVERAGE_STAMPS := $(foreach test,$(COVERAGE_TESTS),$(COVERAGE_BUILD)/sim/$(test)/seed1.pass)
 COVERAGE_ITEMS := $(foreach test,$(COVERAGE_TESTS),\
   $(COVERAGE_BUILD)/sim/$(test)/seed1.pass:$(call test_top,$(test))/seed=1)

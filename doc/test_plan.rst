@@ -280,9 +280,37 @@ change, and the lane must show it in exactly that cycle.
    * - ``kgl_lane_commit_error``
      - 1
      - A tag error in the cycles after a commit is acknowledged, and one
-       while a busy block waits to drain. It fails on ``DEAD_TIME`` when the
-       lock is lost in a drain that began by instants, because the lane
-       counts 4 drain steps fewer than the model.
+       while a busy block waits to drain.
+   * - ``kgl_lane_drain_lock``
+     - 1
+     - A lock lost in the deciding instant and in instants D + 1, D + 16,
+       D + 26, D + 27 and D + 31 of a drain, in every slot, at lane skews 0
+       to 3, for an idle and a busy block. The samples come back at the
+       first or second tag 0 after the apply, or 8 instants after the error.
+       The dead time of every round is checked against the Reconfiguration
+       rule.
+   * - ``kgl_lane_sync_commit``
+     - 1
+     - A commit written with a sync accepted in phase 0 to 3 of the same
+       instant, loading the count the next step would bring, to a disabled
+       and to an idle block at lane skews 0 to 3, and a second such sync
+       inside the drain by the time base. The count at the apply and the
+       deciding instant are checked against the specification.
+   * - ``kgl_lane_edges``
+     - 1
+     - Rare lane paths: a relock 1 to 3 instants after a tag error in the
+       deciding instant of a drain by the time base, at lane skews 0 to 3, a
+       tag error in each slot of instant a + Heff, a stuck run past the
+       16-bit counter at the largest ``STUCK_LIMIT``, snapshots read back
+       word by word with ``PRE`` = ``POST`` = 0 and with 4 and 12, and
+       arrivals in the last drain instants and the first instant after the
+       apply.
+   * - ``kgl_lane_relock_start``
+     - 1
+     - A commit written while the lane is unlocked, with the lane locking
+       again shortly before or after the start step. It fails (known issue)
+       because the lane decides on its block-stage state, which lags the
+       port, rather than on the lock at the start step.
 
 These directed cases cover the arrival rule, the hit flags and pile-up:
 

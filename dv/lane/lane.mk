@@ -4,7 +4,7 @@
 # own suite or sample width
 LANE_TB_DIR := dv/lane/kgl_lane
 LANE_SUITES := kgl_lane_random kgl_lane_w12 kgl_lane_w16 kgl_lane_commit_error \
-  kgl_lane_drain_lock kgl_lane_sync_commit
+  kgl_lane_drain_lock kgl_lane_sync_commit kgl_lane_edges kgl_lane_relock_start
 LANE_TESTS += $(LANE_TB_DIR) $(addprefix dv/lane/,$(LANE_SUITES))
 
 LANE_RTL := $(addprefix rtl/lane/,kgl_lane_pkg.sv kgl_ingress.sv kgl_mwd.sv kgl_arrival.sv kgl_shaper.sv \

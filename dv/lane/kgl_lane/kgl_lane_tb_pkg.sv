@@ -91,6 +91,28 @@ package kgl_lane_tb_pkg;
     input int block
   );
 
+  import "DPI-C" function int kgl_dpi_expect_count(
+    input int id,
+    input int class_id,
+    input int block
+  );
+  import "DPI-C" function int kgl_dpi_expect_length(
+    input int id,
+    input int class_id,
+    input int block
+  );
+  import "DPI-C" function longint kgl_dpi_expect_beat(
+    input int id,
+    input int class_id,
+    input int block,
+    input int beat
+  );
+  import "DPI-C" function void kgl_dpi_expect_pop(
+    input int id,
+    input int class_id,
+    input int block
+  );
+
   // Waveform generator
   import "DPI-C" function int kgl_wg_set_preset(input string name);
   import "DPI-C" function int kgl_wg_set_option(input string text);
@@ -152,6 +174,9 @@ package kgl_lane_tb_pkg;
   localparam int BLK_STATUS = 'h70;
   localparam int BLOCK_WORDS = BLK_STATUS / 4;
   localparam int TABLE_WALK_ID = 0;
+  localparam int CTRL_SNAPSHOT = 'h4;
+  localparam int BLK_CTRL_SNAPSHOT = 'h8;
+  localparam int CLASS_SNAPSHOT = 3;
   localparam int ALL_STROBES = 'hF;
 
   // Model and generator builds
@@ -184,6 +209,7 @@ package kgl_lane_tb_pkg;
   localparam int COMMIT_ACK_LIMIT = 2 * HOLDOFF_MAX * INSTANT_CYCLES + 2000;
   localparam int COMMIT_SINGLE_WAIT = 4 * INSTANT_CYCLES;
   localparam int COMMIT_SLOT_PHASE = 1;
+  localparam int SNAP_POP_WAIT = 2;
   localparam int DRAIN_INSTANTS = 32;
 
   // Delays of lane_ctrl_state from channel 0 of the first instant of a state, or
@@ -318,6 +344,11 @@ package kgl_lane_tb_pkg;
       word[BLK_INV_TAU1/4+c] = inv_tau1;
       word[BLK_INV_TAU2/4+c] = inv_tau2;
       word[BLK_THRESH/4+c]   = threshold & 'hF_FFFF;
+    endfunction
+
+    function void snapshot(int pre, int post, int prescale);
+      word[BLK_CTRL/4] |= BLK_CTRL_SNAPSHOT;
+      word[BLK_SNAPSHOT/4] = prescale << 16 | post << 8 | pre;
     endfunction
 
     function void threshold(int c, int value);
@@ -456,6 +487,7 @@ package kgl_lane_tb_pkg;
     bit sync_step;
     int phase;
     int last_step_cycle;
+    int step_cycle;
     longint previous_count;
     int model_address[$];
     int model_data[$];
@@ -472,6 +504,18 @@ package kgl_lane_tb_pkg;
     real origin;
     stuck_window_t stuck_windows[$];
     tag_fault_t tag_faults[$];
+
+    // Snapshot reader, standing in for the egress
+    bit snapshots;
+    bit snap_reading;
+    bit snap_data_due;
+    int snap_index;
+    int snap_wait;
+    int snap_compared;
+    kgl_snap_desc_t snap_desc;
+    bit snap_read;
+    bit snap_pop;
+    int snap_address;
 
     // Checks
     kgl_hit_t lane_hits[$];
@@ -495,6 +539,7 @@ package kgl_lane_tb_pkg;
     int model_open;
     int drain_first;
     int drain_clear_cycle;
+    bit timed_drain;
     string case_name;
     bit verbose;
     int case_errors;
@@ -564,7 +609,9 @@ package kgl_lane_tb_pkg;
       model_hits_total = 0;
       foreach (flag_hits[index]) flag_hits[index] = 0;
       cases_run++;
-      skew  = 0;
+      snapshots = 1'b0;
+      snap_compared = 0;
+      skew = 0;
       quiet = 1'b0;
       stuck_windows.delete();
       tag_faults.delete();
@@ -642,6 +689,11 @@ package kgl_lane_tb_pkg;
       model_address.delete();
       model_data.delete();
       walk_write = 1'b0;
+      snap_reading = 1'b0;
+      snap_data_due = 1'b0;
+      snap_wait = 0;
+      snap_read = 1'b0;
+      snap_pop = 1'b0;
       lane_hits.delete();
       lane_hit_cycle.delete();
       model_hit_cycle.delete();
@@ -655,6 +707,7 @@ package kgl_lane_tb_pkg;
       model_enabled = 1'b0;
       model_locked = 1'b0;
       drain_clear_cycle = -1;
+      timed_drain = 1'b0;
       clear_instant = -1;
       cycle = 0;
       release_pending = 1'b1;
@@ -726,6 +779,7 @@ package kgl_lane_tb_pkg;
       if (time_step) begin
         phase = 0;
         last_step_cycle = stimulus_cycle - 1;
+        step_cycle = cycle;
       end else begin
         phase = (phase + 1) % INSTANT_CYCLES;
       end
@@ -758,10 +812,10 @@ package kgl_lane_tb_pkg;
       bus.ctrl_lane_time_count = kgl_count_t'(count);
       bus.ctrl_lane_time_step = time_step;
       bus.ctrl_lane_run = run_lane;
-      bus.ctrl_lane_snapshot_enable = 1'b0;
-      bus.egress_lane_snap_pop = 1'b0;
-      bus.egress_lane_snap_read = 1'b0;
-      bus.egress_lane_snap_address = '0;
+      bus.ctrl_lane_snapshot_enable = snapshots;
+      bus.egress_lane_snap_pop = snap_pop;
+      bus.egress_lane_snap_read = snap_read;
+      bus.egress_lane_snap_address = SNAP_ADDR_W'(snap_address);
       bus.ctrl_lane_cfg = active.lane_cfg();
       bus.ctrl_lane_commit = commit;
       bus.ctrl_lane_walk_write = walk_write;
@@ -813,6 +867,7 @@ package kgl_lane_tb_pkg;
     function void note_model();
       int hits = kgl_dpi_hit_count(model, LANE);
       int state = kgl_dpi_state(model, LANE);
+      int last_step;
       while (model_hits_seen < hits) begin
         model_hit_cycle.push_back(cycle);
         model_hits_seen++;
@@ -821,9 +876,20 @@ package kgl_lane_tb_pkg;
       follow_model_lock(state);
       if (state != previous_model_state) begin
         if (!model_locked) add_model_run(state, unlocked_show_cycle(state), 1'b0);
+        if (state == int'(BLOCK_DRAIN)) timed_drain = !model_locked;
         if (previous_model_state == int'(BLOCK_DRAIN)) begin
           model_applies.push_back(cycle);
           drain_clear_cycle = -1;
+
+          // A lane that locked again inside a drain by the time base is cleared
+          // at the last step, so it is unlocked until the next tag 0
+          if (timed_drain && model_locked) begin
+            last_step = cycle + 1 - cycle_offset(cycle + 1 - step_cycle);
+            if (last_step != cycle + 1) begin
+              add_model_run(int'(BLOCK_UNLOCKED), last_step + SHOW_LOCK_LOSS, 1'b0);
+            end
+          end
+          timed_drain = 1'b0;
         end
 
         // Valid is held low for a while after the model unlocks, so both sides lock
@@ -849,6 +915,7 @@ package kgl_lane_tb_pkg;
     // the state of the next instant except where busy ends or a drain starts.
     function void follow_model_lock(int state);
       bit was_locked = model_locked;
+      bit leaving;
       if (model_locked) begin
         if (stimulus_valid == 0 || stimulus_tag != model_expected_tag) begin
           model_locked = 1'b0;
@@ -868,6 +935,13 @@ package kgl_lane_tb_pkg;
         model_instant = 0;
       end
       if (was_locked && !model_locked) begin
+        // Busy ends by the step of the instant before a + Heff, so a hit lost
+        // inside a + Heff still shows idle from that instant
+        leaving = model_instant == model_open + kgl_dpi_heff(model, LANE);
+        if (model_post_previous == int'(BLOCK_BUSY) && state == int'(BLOCK_UNLOCKED) && leaving) begin
+          add_model_run(int'(BLOCK_IDLE), cycle - model_expected_tag + SHOW_BUSY_CHANGE, 1'b0);
+        end
+
         // A drain by instants that loses its lock shows unlocked once its clear
         // meets channel 0 of instant D + 32, or at once from D + 27 on
         if (previous_model_state == int'(BLOCK_DRAIN) && model_trace.size() > 0 &&
@@ -968,12 +1042,77 @@ package kgl_lane_tb_pkg;
         lane_applies.push_back(cycle);
       end
 
+      read_snapshot();
+      next_snapshot_read();
       state = int'(bus.lane_ctrl_state);
       if (lane_trace.size() == 0 || lane_trace[$].state != state) begin
         lane_trace.push_back('{state: state, cycle: cycle, instants: 0});
         if (verbose) $display("%s cycle %0d: lane state %s", case_name, cycle, state_name(state));
       end
       match_hits();
+    endfunction
+
+    // Reads each snapshot the lane offers word by word, one read per cycle with
+    // the data in the next, and pops it with the last read as the egress does
+    function void read_snapshot();
+      longint expected;
+      int words;
+      snap_read = 1'b0;
+      snap_pop  = 1'b0;
+      if (snap_data_due) begin
+        expected = kgl_dpi_expect_beat(model, CLASS_SNAPSHOT, LANE, snap_index);
+        if (longint'(bus.lane_egress_snap_data) != expected) begin
+          error($sformatf(
+                "snapshot word %0d, lane/model %h/%h",
+                snap_index - 1,
+                bus.lane_egress_snap_data,
+                expected
+                ));
+        end
+        snap_data_due = 1'b0;
+        if (!snap_reading) begin
+          kgl_dpi_expect_pop(model, CLASS_SNAPSHOT, LANE);
+          snap_compared++;
+        end
+      end
+      if (snap_wait > 0) snap_wait--;
+      if (!snapshots || snap_reading || snap_wait > 0 || !bus.lane_egress_snap_valid) return;
+
+      snap_desc = bus.lane_egress_snap_desc;
+      if (kgl_dpi_expect_count(model, CLASS_SNAPSHOT, LANE) == 0) begin
+        error($sformatf("lane snapshot of %0d has no model snapshot", snap_desc.trigger_count));
+        snap_wait = SNAP_POP_WAIT;
+        snap_pop  = 1'b1;
+        return;
+      end
+      expected = kgl_dpi_expect_beat(model, CLASS_SNAPSHOT, LANE, 0);
+      words = kgl_dpi_expect_length(model, CLASS_SNAPSHOT, LANE) - 1;
+      if (int'(snap_desc.length) != words || int'(snap_desc.pre) != int'(expected[46:41]) ||
+          snap_desc.trigger_count != expected[39:0]) begin
+        error($sformatf(
+              "snapshot of %0d words, pre %0d, time %0d, model header %h",
+              snap_desc.length,
+              snap_desc.pre,
+              snap_desc.trigger_count,
+              expected
+              ));
+      end
+      snap_reading = 1'b1;
+      snap_index   = 0;
+    endfunction
+
+    // Drives the read of the next word of the snapshot being read
+    function void next_snapshot_read();
+      if (!snap_reading) return;
+      snap_read = 1'b1;
+      snap_address = (int'(snap_desc.address) + snap_index) % SNAP_BUFFER_WORDS;
+      snap_index++;
+      snap_data_due = 1'b1;
+      if (snap_index >= int'(snap_desc.length)) begin
+        snap_pop = 1'b1;
+        snap_reading = 1'b0;
+        snap_wait = SNAP_POP_WAIT;
+      end
     endfunction
 
     // Hits pair up by time, so one missing or extra hit is reported once
@@ -1096,7 +1235,7 @@ package kgl_lane_tb_pkg;
 
     function void request_run(bit value);
       model_address.push_back(REG_CTRL);
-      model_data.push_back(int'(value));
+      model_data.push_back(int'(value) | (snapshots ? CTRL_SNAPSHOT : 0));
       run_request = 1'b1;
       run_value   = value;
     endfunction
@@ -1156,16 +1295,23 @@ package kgl_lane_tb_pkg;
     // Steps until the model has decided a commit for a locked block and
     // returns the stimulus cycle of channel 0 of the deciding instant
     task automatic wait_drain(output int first_cycle);
+      wait_instant_state(BLOCK_DRAIN, first_cycle);
+    endtask
+
+    // Steps until an instant of the locked model's block ends in the given
+    // state and returns the stimulus cycle of its channel 0
+    task automatic wait_instant_state(kgl_block_state_e wanted, output int first_cycle);
       first_cycle = -1;
       for (int waited = 0; waited < COMMIT_ACK_LIMIT; waited++) begin
         step();
-        if (kgl_dpi_state(model, LANE) == int'(BLOCK_DRAIN)) begin
-          if (stimulus_tag != CHANNELS - 1) error("the model decided a commit off channel 3");
+        if (kgl_dpi_state(model, LANE) == int'(wanted)) begin
+          if (stimulus_tag != CHANNELS - 1)
+            error($sformatf("the model is %s off channel 3", wanted.name()));
           first_cycle = stimulus_cycle - INSTANT_CYCLES;
           return;
         end
       end
-      error("the model took no commit");
+      error($sformatf("the model's block never became %s", wanted.name()));
     endtask
 
     // Sends a sync in the given phase of the next instant, which loads K + 1
@@ -1334,6 +1480,7 @@ package kgl_lane_tb_pkg;
     function void check_final();
       int status;
       int expected;
+      int unread;
       while (model_hits_seen > 0) begin
         hit_errors++;
         final_error($sformatf(
@@ -1379,6 +1526,11 @@ package kgl_lane_tb_pkg;
                     ));
       end
       if (!bus.lane_ctrl_idle) final_error("lane not idle at the end");
+      unread = kgl_dpi_expect_count(model, CLASS_SNAPSHOT, LANE);
+      if (unread != 0) final_error($sformatf("%0d model snapshots never shown", unread));
+      if (snapshots && (bus.lane_egress_snap_valid || snap_reading)) begin
+        final_error("lane snapshot left unread");
+      end
       compare_traces();
       compare_applies();
     endfunction

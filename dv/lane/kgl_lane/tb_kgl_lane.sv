@@ -55,6 +55,14 @@ module tb_kgl_lane #(
   localparam int RELOCK_IN_DRAIN = 2;
   localparam int LOCK_GAP_INSTANTS = 8;
   localparam int DRAIN_SYNC_INSTANTS = 10;
+  localparam int RELOCK_INSTANTS = 3;
+  localparam int STUCK_LIMIT_MAX = 65535;
+  localparam int STUCK_HOLD_INSTANTS = 66000;
+  localparam int SNAPSHOT_PULSES = 4;
+
+  // Drain instants, counted from its first, that get a pulse
+  localparam int APPLY_PULSES = 4;
+  localparam int APPLY_PULSE_INSTANTS[APPLY_PULSES] = '{28, 30, 31, 32};
 
   // Pulse pair sizes, first and second: 1:1, 4:1 and 1:4
   localparam real PAIR_FIRST[RATIOS] = '{SMALL, 0.4, 0.1};
@@ -614,12 +622,13 @@ module tb_kgl_lane #(
     int back;
     int dead;
     int drain_dead;
+    string label;
     int round = 0;
     options = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
     env.begin_case($sformatf("drain_lock_loss_%s_%0d", busy ? "busy" : "idle", skew), SEED_FAULTS,
                    "iso_sweep", options);
     env.lock_gap = 1'b0;
-    settings[0] = env.base_settings();
+    settings[0]  = env.base_settings();
     settings[0].baseline(0);
     settings[1] = settings[0].copy();
     settings[1].windows(24, 8, 8, 2);
@@ -642,7 +651,7 @@ module tb_kgl_lane #(
           // dead time counts the drain instants received and the steps while unlocked
           if (point == 0) begin
             fault = first + slot;
-            back  = first + (DRAIN_INSTANTS + relock + 1) * INSTANT_CYCLES;
+            back = first + (DRAIN_INSTANTS + relock + 1) * INSTANT_CYCLES;
             drain_dead = DRAIN_INSTANTS;
           end else begin
             env.wait_drain(decided);
@@ -663,9 +672,10 @@ module tb_kgl_lane #(
                                    quiet_cycles: back - fault - 1});
 
           env.wait_idle();
-          env.expect_model($sformatf("dead time of round %0d (D + %0d, slot %0d, relock %0d)",
-                                     round, point, slot, relock),
-                           env.model_count(COUNT_DEAD_TIME) - dead, drain_dead + next.settle());
+          label = $sformatf("dead time of round %0d (D + %0d, slot %0d, relock %0d)", round, point,
+                            slot, relock);
+          env.expect_model(label, env.model_count(COUNT_DEAD_TIME) - dead,
+                           drain_dead + next.settle());
         end
       end
     end
@@ -722,6 +732,174 @@ module tb_kgl_lane #(
       env.wait_state(BLOCK_DISABLED);
     end
     env.finish_case();
+  endtask
+
+  // A commit to an idle block, a tag error in its deciding instant and the
+  // samples back 1 to 3 instants later, so the lane locks again around the
+  // first step of the drain by the time base
+
+  task automatic case_relock_timed_drain(int skew);
+    string options[$];
+    lane_settings settings[2];
+    int first;
+    int fault;
+    options = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
+    env.begin_case($sformatf("relock_timed_drain_%0d", skew), SEED_FAULTS, "iso_sweep", options);
+    env.lock_gap = 1'b0;
+    settings[0]  = env.base_settings();
+    settings[0].baseline(0);
+    settings[1] = settings[0].copy();
+    settings[1].windows(24, 8, 8, 2);
+    env.start(settings[0]);
+    for (int later = 1; later <= RELOCK_INSTANTS; later++) begin
+      for (int slot = 0; slot < CHANNELS; slot++) begin
+        env.run_instants(PAIR_RESOLUTION);
+        env.commit(settings[(slot+1)%2]);
+        first = env.decide_cycle();
+        fault = first + slot;
+        env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'(slot % 2),
+                                 quiet_cycles: first + later * INSTANT_CYCLES - fault - 1});
+        env.wait_idle();
+      end
+    end
+    env.finish_case();
+    env.lock_gap = 1'b1;
+    env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS), RELOCK_INSTANTS * CHANNELS);
+  endtask
+
+  // A tag error in each slot of the instant a + Heff, where the hit would leave
+
+  task automatic case_abandon_leaving();
+    string options[$] = '{"rate=0", "sigma=0"};
+    lane_settings settings;
+    int heff;
+    int opened;
+    env.begin_case("abandon_leaving", SEED_FAULTS, "iso_sweep", options);
+    settings = env.base_settings();
+    heff = settings.heff();
+    env.start(settings);
+    for (int slot = 0; slot < CHANNELS; slot++) begin
+      env.set_origin();
+      env.pulse(0, SMALL, 0.5, 0.5);
+      env.wait_instant_state(BLOCK_BUSY, opened);
+      env.tag_faults.push_back('{cycle: opened + heff * INSTANT_CYCLES + slot,
+                               wrong_tag: 1'(slot % 2), quiet_cycles: LOCK_GAP_CYCLES});
+      env.wait_idle();
+    end
+    env.finish_case();
+    env.expect_model("hits", env.model_hits_total, 0);
+    env.expect_model("drain losses", env.model_count(COUNT_DRAIN_LOSS), CHANNELS);
+    env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS), CHANNELS);
+  endtask
+
+  // Channel 1 repeats one code past the 16-bit run counter at the largest
+  // stuck limit, with a hit while it is stuck and one after it moves again
+
+  task automatic case_stuck_saturation();
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    env.begin_case("stuck_saturation", SEED_FLAGS, "iso_sweep", options);
+    settings = env.base_settings();
+    settings.stuck_limit(STUCK_LIMIT_MAX);
+    env.start(settings);
+    env.set_origin();
+    env.stuck(1, 0, STUCK_HOLD_INSTANTS, env.pedestal[1] + 3);
+    env.pulse(STUCK_HOLD_INSTANTS - PAIR_SPACING, SMALL, 0.6, 0.4);
+    env.pulse(STUCK_HOLD_INSTANTS + PAIR_SPACING, SMALL, 0.6, 0.4);
+    env.run_until(int'(env.origin) + STUCK_HOLD_INSTANTS + 2 * PAIR_SPACING);
+    env.finish_case();
+    env.expect_model("stuck events", env.model_count(COUNT_STUCK_EVENTS), 1);
+    env.expect_model("hits", env.model_hits_total, 2);
+    env.expect_model("hits with the stuck flag", env.flag_hits[2], 1);
+  endtask
+
+  // Snapshots of every hit, read back as the egress reads them. PRE and POST
+  // reach the lane unclamped here, so an empty window must give one word.
+
+  task automatic case_snapshot_window(int pre, int post);
+    string options[$] = '{"rate=0"};
+    lane_settings settings;
+    env.begin_case($sformatf("snapshot_window_%0d_%0d", pre, post), SEED_FLAGS, "iso_sweep",
+                   options);
+    env.snapshots = 1'b1;
+    settings = env.base_settings();
+    settings.snapshot(pre, post, 0);
+    env.start(settings);
+    env.set_origin();
+    for (int index = 0; index < SNAPSHOT_PULSES; index++) begin
+      env.pulse(index * PAIR_SPACING, SMALL, 0.3 + 0.1 * index, 0.6);
+    end
+    env.run_until(int'(env.origin) + SNAPSHOT_PULSES * PAIR_SPACING);
+    env.finish_case();
+    env.expect_model("hits", env.model_hits_total, SNAPSHOT_PULSES);
+    env.expect_model("snapshots compared", env.snap_compared, SNAPSHOT_PULSES);
+  endtask
+
+  // A commit written while the lane is unlocked after a tag error, with the
+  // lane locking again one instant before the start step, at the first tag 0
+  // from the start step on, or one instant after that
+
+  task automatic case_relock_at_start(int skew);
+    string options[$];
+    lane_settings settings[2];
+    int first;
+    int round = 0;
+    options = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
+    env.begin_case($sformatf("relock_at_start_%0d", skew), SEED_FAULTS, "iso_sweep", options);
+    env.lock_gap = 1'b0;
+    settings[0]  = env.base_settings();
+    settings[0].baseline(0);
+    settings[1] = settings[0].copy();
+    settings[1].windows(24, 8, 8, 2);
+    env.start(settings[0]);
+    for (int offset = -1; offset <= 1; offset++) begin
+      round++;
+      env.run_instants(PAIR_RESOLUTION);
+      env.tag_faults.push_back('{cycle: env.stimulus_cycle + 1, wrong_tag: 1'b0,
+                               quiet_cycles: HOLDOFF_MAX * INSTANT_CYCLES});
+      env.run_instants(PAIR_RESOLUTION);
+
+      // the write completes in a step cycle, so the commit starts at the next step
+      while (env.phase != INSTANT_CYCLES - 1) env.step();
+      first = env.deciding_cycle(env.stimulus_cycle + INSTANT_CYCLES);
+      env.quiet_until = first + offset * INSTANT_CYCLES;
+      env.commit(settings[round%2]);
+      env.wait_idle();
+    end
+    env.finish_case();
+    env.lock_gap = 1'b1;
+    env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS), round);
+  endtask
+
+  // Pulses in the last drain instants and the first one after the apply, whose
+  // arrivals are decided under the settings of their own epoch
+
+  task automatic case_arrival_at_apply();
+    string options[$] = '{"rate=0", "sigma=0"};
+    lane_settings settings[2];
+    int drain_first;
+    int pulse_at;
+    int losses;
+    env.begin_case("arrival_at_apply", SEED_PAIRS, "iso_sweep", options);
+    settings[0] = env.base_settings();
+    settings[0].baseline(0);
+    settings[1] = settings[0].copy();
+    settings[1].windows(24, 8, 8, 2);
+    env.start(settings[0]);
+    env.set_origin();
+    foreach (APPLY_PULSE_INSTANTS[index]) begin
+      env.run_instants(PAIR_RESOLUTION);
+      env.commit(settings[(index+1)%2]);
+      drain_first = (env.decide_cycle() - env.skew) / INSTANT_CYCLES - int'(env.origin);
+      pulse_at = drain_first + APPLY_PULSE_INSTANTS[index];
+      env.pulse(pulse_at, SMALL, 0.5, 0.5);
+      env.wait_idle();
+    end
+    env.finish_case();
+    losses = env.model_count(COUNT_DRAIN_LOSS);
+
+    // a tail cut by the clear can give a second arrival in settle
+    env.expect_model("a drain loss for every pulse", int'(losses >= APPLY_PULSES), 1);
   endtask
 
   // Every arrival has one outcome, so without rejection this sum counts arrivals
@@ -1087,6 +1265,17 @@ module tb_kgl_lane #(
         end
       end
       "sync_commit": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_sync_commit(skew);
+      "relock_at_start": begin
+        for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_at_start(skew);
+      end
+      "edges": begin
+        for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_timed_drain(skew);
+        case_abandon_leaving();
+        case_stuck_saturation();
+        case_snapshot_window(4, 12);
+        case_snapshot_window(0, 0);
+        case_arrival_at_apply();
+      end
       default: begin
         $display("FAIL %s: unknown suite %s", TOP_NAME, suite);
         $fatal(1);
