@@ -243,8 +243,11 @@ count and a count of entries it holds beyond its reservation. An entry taken
 while the block is at or above ``RESERVED`` counts towards ``shared``, and a pop
 returns an entry to the pool while the block's own shared count is above 0.
 With fixed reservations this is exactly the number of entries held beyond the
-reservations. The pool, ``MERGE_DEPTH`` minus the sum of reservations (0 when
-the sum is larger), is summed over two registered stages. The decision uses
+reservations. We do not move charges when an apply changes a reservation,
+because that would need a sum over all blocks in one cycle. The specification
+states the resulting window instead. The pool, ``MERGE_DEPTH`` minus the sum of
+reservations (0 when the sum is larger), is summed over two registered stages,
+so it follows a reservation change two cycles late. The decision uses
 the counts at the start of the cycle, so a pop in the same cycle frees its
 entry for the next one.
 

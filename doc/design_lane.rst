@@ -352,6 +352,10 @@ channel 0 is on ``lane_sample``.
      - none
      - 19 cycles after channel 0 of D + 32 was on ``lane_sample``, or never
        when that sample relocks the lane
+   * - drain to unlocked, relock inside a drain by the time base
+     - none
+     - 19 cycles after the apply step, or never when the sample of that
+       cycle is a valid tag 0
 
 ``lane_ctrl_baseline_valid`` is the shaper's flag, set by a baseline update
 and cleared at the first instant after a clear, masked by ``baseline_stale_q``

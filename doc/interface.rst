@@ -463,15 +463,35 @@ Buffer entries
 
 An admitted single takes one of the ``MERGE_DEPTH`` entries of the shared
 buffer. Block ``b`` holds ``occ_b`` entries. The shared pool is
-``MERGE_DEPTH - sum(RESERVED_b)``, and ``shared`` is the number of entries that
-blocks hold beyond their reservations. The single is written when
-``occ_b < RESERVED_b``, or when ``occ_b < CAP_b`` and ``shared`` is below the
-pool. Otherwise it is dropped and counted in ``BUFFER_FULL_DROP``. Software
-must keep the sum of reservations at or below ``MERGE_DEPTH``. A block that
-stays below its reservation is never refused for space, whatever the other
-blocks do. Which of a block's singles are refused once it exceeds its
-reservation depends on release timing, so the reference model predicts the
-sum of that block's accepted and buffer-full counts, not the split.
+``MERGE_DEPTH - sum(RESERVED_b)``, and ``shared`` is the number of entries
+charged to the pool. The single is written when a free entry is left and
+either ``occ_b < RESERVED_b``, which charges the entry to the block's
+reservation, or ``occ_b < CAP_b`` and ``shared`` is below the pool, which
+charges it to the pool. Otherwise it is dropped and counted in
+``BUFFER_FULL_DROP``. An entry keeps its charge until the merge releases it,
+and a release of one of block ``b``'s entries frees a pool charge of ``b``
+while ``b`` has one. Software must keep the sum of reservations at or below
+``MERGE_DEPTH``.
+
+While the reservations do not change, every block holds at most
+``RESERVED_b`` entries charged to its reservation and ``shared`` stays within
+the pool, so a block that stays below its reservation always finds a free
+entry and is never refused, whatever the other blocks do. Which of a block's
+singles are refused once it exceeds its reservation depends on release
+timing, so the reference model predicts the sum of that block's accepted and
+buffer-full counts, not the split.
+
+An apply that changes ``RESERVED_b`` while entries are held suspends that
+guarantee, because charges are not moved. After a lower reservation the block
+can hold more reservation charges than its new reservation, and after a higher
+one the pool charges can exceed the smaller pool. The pool itself follows a
+reservation change two cycles after the apply. The guarantee holds again for
+every block once all entries held at the apply, and those written in the two
+cycles after it, have been released. For example, with ``MERGE_DEPTH`` 8, a
+block that holds 5 entries under a reservation of 6 and drops to 2 keeps 5
+reservation charges. A block without a reservation can then take 3 of the 4
+pool entries, which fills the buffer, and a third block below its reservation
+of 2 is refused until the first block's entries are released.
 
 Late rule
 ^^^^^^^^^
@@ -1205,6 +1225,13 @@ received, and ``t0(n) + 3``, where ``t0(n)`` is the cycle in which channel 0
 of instant ``n`` is due. The apply happens in the cycle of the 32nd step, and
 dead time counts each of the 32 steps while ``CTRL.RUN`` is set. An open hit
 is abandoned as a drain loss, as for any tag error.
+
+A relock before the 32nd step does not shorten such a drain. The instants
+received after the relock are drain instants, and dead time then counts them
+instead of the steps, so a step counts only while the lane is unlocked. The
+apply clears the relocked lane like any other, and the clear meets the sample
+received in the apply cycle. When that sample is not a valid tag 0, the lane
+waits for the next one, and the first lock after the apply starts the settle.
 
 A commit that disables a block drains and applies like any other. Drain is
 longer than the time a hit needs to leave the lane and the block builder, and

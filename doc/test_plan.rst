@@ -192,6 +192,16 @@ Tests
        around it, and the run must report a prompt and a delayed record
        whose two times lie on both sides of the wrap.
      -
+   * - ``kgl_top_counters``
+     - 16, 14, 128
+     - Overrange samples, stuck channels, hits whose energy sum is 0 or
+       less, hits on disabled crystals, snapshot drops and tag errors, each
+       produced on purpose on several blocks with different counts, and
+       traffic on four disabled blocks that must count nothing. Every
+       per-block counter is read over APB once mid-run and at the end and
+       compared with the model (``SNAPSHOT_DROP`` and ``SINGLES_LIST_DROP``
+       by the sums the specification defines).
+     -
 
 The build column gives ``NUM_BLOCKS``, ``SAMPLE_WIDTH`` and ``MERGE_DEPTH``.
 Every value the requirements name for the three parameters is built by at

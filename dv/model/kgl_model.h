@@ -328,6 +328,7 @@ struct kgl_block {
     uint64_t token_last;
     int token_started;
     struct kgl_fifo buffer;
+    int pool_entries;
     int uncertain_split;
     uint64_t last_single_time;
     int has_single;

@@ -328,12 +328,8 @@ static int shared_in_use(const struct kgl_model *model)
     int shared = 0;
     int b;
 
-    for (b = 0; b < model->num_blocks; b++) {
-        int beyond = (int)model->block[b].buffer.count - model->block[b].active.reserved;
-
-        if (beyond > 0)
-            shared += beyond;
-    }
+    for (b = 0; b < model->num_blocks; b++)
+        shared += model->block[b].pool_entries;
     return shared;
 }
 
@@ -408,6 +404,11 @@ void kgl_back_single(struct kgl_model *model, const struct kgl_model_single *sin
     if (occupancy < config->reserved || (occupancy < config->cap && shared < pool)) {
         *(struct kgl_model_single *)kgl_fifo_push(&block->buffer) = *single;
         block->counter[KGL_COUNT_ACCEPTED]++;
+
+        /* An entry stays charged to the pool until its release, even when an
+         * apply changes the reservation meanwhile */
+        if (occupancy >= config->reserved)
+            block->pool_entries++;
     } else {
         block->counter[KGL_COUNT_BUFFER_FULL_DROP]++;
     }
@@ -455,6 +456,8 @@ static void release(struct kgl_model *model, int b, int *delay_line_used)
     struct kgl_model_single single = *(struct kgl_model_single *)kgl_fifo_at(&block->buffer, 0);
 
     kgl_fifo_pop(&block->buffer);
+    if (block->pool_entries > 0)
+        block->pool_entries--;
     if (block->active.singles && model->global.singles)
         *(struct kgl_model_single *)kgl_fifo_push(&block->singles_list) = single;
     if (model->global.prompt_enable)
@@ -658,6 +661,7 @@ void kgl_model_reset(struct kgl_model *model)
         block->uncertain_split = 0;
         block->has_single = 0;
         kgl_fifo_clear(&block->buffer);
+        block->pool_entries = 0;
         kgl_fifo_clear(&block->hits);
         kgl_fifo_clear(&block->built);
         kgl_fifo_clear(&block->singles_list);

@@ -6,7 +6,9 @@ module tb_kgl_top_pairs;
   localparam int SETTLE_CYCLES = 4000;
   localparam int RUN_INSTANTS = 12_000;
   localparam int FRAME_INSTANTS = 3000;
-  localparam int ENERGY_LOW = 600;
+  localparam int ENERGY_LOW = 6000;
+  localparam int ENERGY_HIGH = 24_000;
+  localparam int FULL_ENERGY_HIGH = 'hFFFF;
   localparam int EXCLUDED_A = 2;
   localparam int EXCLUDED_B = 3;
   localparam longint unsigned CYCLE_LIMIT = 800_000;
@@ -31,12 +33,20 @@ module tb_kgl_top_pairs;
     for (int policy = 0; policy < POLICIES; policy++) begin
       void'(kgl_seq_set("policy", policy));
 
-      // Kill all with an energy floor, highest energy with one pair of blocks excluded
+      // Kill all with an energy window inside the pulse range, highest energy
+      // with one pair of blocks excluded. Three pairs on the excluded blocks
+      // come on top of the random ones, so the exclusion is always tried.
       void'(kgl_seq_set("energy_low", policy == 1 ? ENERGY_LOW : 0));
+      void'(kgl_seq_set("energy_high", policy == 1 ? ENERGY_HIGH : FULL_ENERGY_HIGH));
       void'(kgl_seq_set_block(EXCLUDED_A, "pair_map", policy == 2 ? ~(1 << EXCLUDED_B) : -1));
       u_bench.run_sequence("coinc");
       u_bench.run_sequence("run");
-      u_bench.start_traffic("b2b_pairs", "pair_time=-1:1", seed * POLICIES + policy);
+      u_bench.start_traffic("b2b_pairs", $sformatf(
+                            "pair_time=-1:1;pair_burst=2000:1:0.5:%0d;pair_burst=5000:1:-0.4:%0d;pair_burst=8000:1:0.0:%0d",
+                            EXCLUDED_A,
+                            EXCLUDED_A,
+                            EXCLUDED_A
+                            ), seed * POLICIES + policy);
       u_bench.run_instants(RUN_INSTANTS);
       u_bench.stop_traffic();
       u_bench.drain_and_check();
