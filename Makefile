@@ -239,7 +239,7 @@ MUTANT_TESTS ?= kgl_fifo kgl_skid kgl_rr_arb kgl_ram_1r1w kgl_ram_1rw kgl_reset_
   kgl_merge kgl_coinc kgl_lane kgl_top_reset kgl_top_chain kgl_top_snapshot kgl_top_counters
 
 # Survivors listed in the README, waived or waiting for a new test
-MUTANT_KNOWN ?= M31
+MUTANT_KNOWN ?=
 
 mutants:
 	@MUTANT_WORK=$(abspath $(BUILD))/mutants MUTANT_TESTS="$(MUTANT_TESTS)" \
