@@ -266,8 +266,12 @@ Verification
        each block's singles released once each and in turn, pops only of
        visible heads, release below the horizon, progress below the offered
        single
+   * - ``dv/formal/kgl_coinc_order.sby``
+     - the prompt window at four blocks under the all-pairs policy, bounded at
+       20 cycles: records in time order, no pair twice, only pairs of
+       candidates that meet the window
 
-The proof is bounded because the solver time grows steeply with depth (about 4
+The merge proof is bounded because the solver time grows steeply with depth (about 4
 minutes at 14 cycles). Fourteen cycles cover several singles through the
 two-level tree, including refills with late heads. The proof finds a reversed
 tie rule at step 10 and a pending block that does not block its bound at step 9.
