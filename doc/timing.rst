@@ -156,33 +156,13 @@ here, so ``make pnr`` lays out the seven units one by one at the smallest
 legal build: 4 blocks, 12-bit samples and a merge depth of 64. Each unit is
 taken whole. It runs the full flow (``finish``) from a clean start, with the
 same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, so every
-port has its own minimum and maximum delay. The units go in order of size.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells after synthesis
-   * - ``kgl_merge``
-     - 12,170
-   * - ``kgl_admit``
-     - 18,327
-   * - ``kgl_egress``
-     - 25,875
-   * - ``kgl_blockbuild``
-     - 31,653
-   * - ``kgl_lane``
-     - 44,622
-   * - ``kgl_ctrl``
-     - 47,305
-   * - ``kgl_coinc``
-     - 50,675
-
-The counts are from ``make synth-unit SYN_UNIT_BLOCKS=4 SYN_SAMPLE_WIDTH=12
-SYN_MERGE_DEPTH=64`` on d31a00a. The lane has no block count, and at 4
-blocks ``kgl_ctrl`` and ``kgl_coinc`` are the smallest they can be, so these
-three are laid out past 40,000 cells. Note that a layout needs about 18 GB
-at 60,000 cells, so only one runs at a time.
+port has its own minimum and maximum delay. The units go in order of their
+cell count after synthesis at that size (``kgl_merge``, ``kgl_admit``,
+``kgl_egress``, ``kgl_blockbuild``, ``kgl_lane``, ``kgl_ctrl``,
+``kgl_coinc``), which is listed under Results. The lane has no block count,
+and at 4 blocks ``kgl_ctrl`` and ``kgl_coinc`` are the smallest they can be,
+so these three are laid out past 40,000 cells. Note that a layout needs
+about 18 GB at 60,000 cells, so only one runs at a time.
 
 A unit passes when all of the following hold:
 
@@ -231,11 +211,12 @@ two commits, we name the one it ran on. The synthesis figures are at the
 slow corner with an ideal clock, 14-bit samples and a merge depth of 128
 unless the text says otherwise.
 
-Layout
-^^^^^^
+Routed units
+^^^^^^^^^^^^
 
 ``make pnr PNR_UNITS=<unit>`` at 4 blocks, 12-bit samples and a merge depth
-of 64 on commit 7c889a0 gives the following. Cells are counted on the routed
+of 64 on commit 7c889a0 gives the following. The RTL of these units is the
+same on 8f3d9ce. Cells are counted on the routed
 netlist without the physical-only cells (tap, fill and decap), and the
 runtime is that of the flow alone, with ``NUM_CORES=4`` on a shared machine.
 
@@ -262,22 +243,34 @@ runtime is that of the flow alone, with ``NUM_CORES=4`` on a shared machine.
      - 19.2
      - 68 min
      - pass
+   * - ``kgl_admit``
+     - 18,623
+     - all
+     - 0
+     - 166.5
+     - 34.7
+     - 752.9
+     - 9.6
+     - 70 min
+     - pass
 
 In ``kgl_merge`` the worst setup path at both corners is the horizon
 compare (``ctrl_merge_horizon[1]`` to ``horizon_before_q[47]``, 11 cells).
-The worst hold paths are the input ``ctrl_merge_horizon`` into
-``horizon_q`` and the removal check of ``rst_n`` at WC. The detailed router
-needed 15 minutes for its first pass (2,887 violations) and converged in
-the later passes. The peak memory was 5.0 GB.
+In ``kgl_admit`` it is the horizon into the buffer's next pointers
+(``ctrl_admit_horizon[33]`` to ``u_buffer/next_q[321]``, 16 cells). The
+tightest hold paths are a register into the write data of the singles
+macro in ``kgl_admit`` (9.6 ps at BC) and the removal check of ``rst_n``.
+The detailed router took about 50 minutes of each run, and the peak memory
+was 5.0 GB for ``kgl_merge`` and 7.1 GB for ``kgl_admit``.
 
-``make pnr-reset`` passes on this layout. Every control output of the
-routed ``kgl_merge`` is known at each of the 4 cycles in reset and the 32
+``make pnr-reset`` passes on the ``kgl_merge`` layout. Every control output
+of the routed netlist is known at each of the 4 cycles in reset and the 32
 cycles after it.
 
 Full chip
 ^^^^^^^^^
 
-``make synth`` on commit d31a00a (16 blocks) gives the following. The
+``make synth`` on commit 8f3d9ce (16 blocks) gives the following. The
 kept instances are summed by kind.
 
 .. list-table::
@@ -289,23 +282,23 @@ kept instances are summed by kind.
      - Flops
      - Macros
    * - 16 lanes (``g_lane[*].u_lane``)
-     - 704,947
-     - 126,706.3
-     - 119,920
+     - 699,935
+     - 126,275.9
+     - 120,016
      - 96
    * - ``u_ctrl``
-     - 157,237
-     - 23,407.6
-     - 31,359
+     - 158,026
+     - 23,430.9
+     - 31,326
      - 0
    * - ``u_coinc``
-     - 145,353
-     - 19,699.0
+     - 145,701
+     - 19,736.6
      - 18,629
      - 4
    * - ``u_blockbuild``
-     - 56,609
-     - 35,161.0
+     - 56,826
+     - 35,170.8
      - 8,461
      - 32
    * - ``u_admit``
@@ -314,8 +307,8 @@ kept instances are summed by kind.
      - 7,199
      - 2
    * - ``u_merge``
-     - 45,642
-     - 6,330.9
+     - 46,643
+     - 6,374.0
      - 6,728
      - 0
    * - ``u_egress``
@@ -328,89 +321,103 @@ kept instances are summed by kind.
      - 0.9
      - 2
      - 0
+   * - ``u_port_reset_sync``
+     - 5
+     - 0.9
+     - 2
+     - 0
    * - ``kgl_top``
      - 3
      - 0.4
      - 0
      - 0
    * - total
-     - 1,176,183
-     - 222,390.8
-     - 194,205
+     - 1,173,531
+     - 222,075.2
+     - 194,270
      - 142
 
-Three output paths fail. ``apb_pready`` misses by 102,986.3 ps and
-``apb_pslverr`` and ``m_axis_tvalid`` by 100,400.9 ps. ``kgl_top`` gates
-these three handshakes with the synchronized reset, and that net drives
-55,038 pins (40 pF) through one inverter because synthesis does not buffer
-it. The figure is far worse than the path will be after buffering, but the
-gate would still wait for the whole reset tree, so the fix belongs in the
-RTL. The three gates need a copy of the synchronized reset of their own.
-Every other path meets. The worst is the delayed window's progress delay
-in ``kgl_coinc`` (``u_delayed.u_in_skid.out_data[102]`` to
-``progress_delay_q[0][53]``, 380.7 ps, 28 cells), followed by the delay
-line bound in the same unit (407.2 ps). The best input path has 989.7 ps.
-The run took 63 minutes, and the peak memory was 4.4 GB.
+The worst setup slack is 390.1 ps and no endpoint fails. The worst path is
+the prompt window's progress delay in ``kgl_coinc``
+(``u_prompt.u_in_skid.out_data[101]`` to ``progress_delay_q[0][52]``, 27
+cells), followed by the delay line bound in the same unit (450.9 ps). The
+worst input path has 1,003.5 ps and the worst output path 1,077.1 ps. The
+run took 59 minutes, and the peak memory was 4.4 GB. The 16 lanes come out
+between 43,157 and 44,273 cells, because the hierarchy is kept as described
+above and each lane is synthesized on its own.
 
-The 16 lanes come out between 43,736 and 44,750 cells, because the
-hierarchy is kept as described above and each lane is synthesized on its
-own. On commit 2ce43ae, before the lane changes, the full chip had
-1,134,962 cells and a worst setup slack of 445.6 ps with no failing
-endpoint. That commit did not yet gate the handshakes with the reset.
+On d31a00a the same run failed on three outputs. ``kgl_top`` gated
+``apb_pready``, ``apb_pslverr`` and ``m_axis_tvalid`` with the synchronized
+reset, whose net drives 55,038 pins through one inverter because synthesis
+does not buffer it, and ``apb_pready`` missed by 102,986.3 ps. Even after
+buffering, the gates would have waited for the whole reset tree. The three
+gates now take their reset from a second synchronizer
+(``u_port_reset_sync``) with a fanout of three, which synthesis keeps as a
+module of its own. On 2ce43ae, before the lane changes and before the
+gates, the full chip had 1,134,962 cells and 445.6 ps of slack.
 
 Units at the layout size
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
 Each row was measured by ``make synth-unit KGL_UNIT=<unit>
-SYN_UNIT_BLOCKS=4 SYN_SAMPLE_WIDTH=12 SYN_MERGE_DEPTH=64`` on d31a00a, and
-no endpoint fails.
+SYN_UNIT_BLOCKS=4 SYN_SAMPLE_WIDTH=12 SYN_MERGE_DEPTH=64``, and no endpoint
+fails. Of the units, only the lane and ``kgl_ctrl`` change between d31a00a
+and 8f3d9ce.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Cells
      - Area (um2)
      - Flops
      - Macros
      - Worst setup slack (ps)
    * - ``kgl_merge``
+     - d31a00a
      - 12,170
      - 1,643.0
      - 1,722
      - 0
      - 527.0
    * - ``kgl_admit``
+     - d31a00a
      - 18,327
      - 2,954.2
      - 2,825
      - 2
      - 309.3
    * - ``kgl_egress``
+     - d31a00a
      - 25,875
      - 5,036.2
      - 4,530
      - 6
      - 582.5
    * - ``kgl_blockbuild``
+     - d31a00a
      - 31,653
      - 11,211.9
      - 4,509
      - 8
      - 254.8
    * - ``kgl_lane``
-     - 44,622
-     - 7,700.7
-     - 7,489
+     - 8f3d9ce
+     - 44,623
+     - 7,701.6
+     - 7,495
      - 5
-     - 565.4
+     - 563.0
    * - ``kgl_ctrl``
-     - 47,305
-     - 6,725.1
-     - 8,847
+     - 8f3d9ce
+     - 47,463
+     - 6,781.8
+     - 8,814
      - 0
-     - 895.7
+     - 921.0
    * - ``kgl_coinc``
+     - d31a00a
      - 50,675
      - 7,987.0
      - 7,890
@@ -812,12 +819,9 @@ under Running, and at 16 blocks the same path has 613.0 ps.
 Not yet run
 -----------
 
-- ``make pnr`` has passed on ``kgl_merge`` only. ``kgl_admit``,
+- ``make pnr`` has passed on ``kgl_merge`` and ``kgl_admit`` only.
   ``kgl_egress``, ``kgl_blockbuild``, ``kgl_lane``, ``kgl_ctrl`` and
   ``kgl_coinc`` have not completed a layout.
-- ``make synth`` of the full chip fails on d31a00a with the three reset
-  gated outputs described above. It has not been run on an RTL with that
-  fixed.
 - No synthesized or routed netlist has passed a top-level test. The reset
   check from X has been run on the routed ``kgl_merge`` only.
 - Synthesis is timed at the slow corner only. The fast corner and hold are
