@@ -55,10 +55,11 @@ results in `doc/timing.rst`. The C register header is
 
 ## Running
 
-The test command is `make lint test elab mutants`, which `.ci/run` calls after
-installing what it needs. The tools are Verilator 5.052, slang, Yosys with
-`read_slang`, SymbiYosys, a C compiler and Python 3 with NumPy and SciPy. The
-Yosys elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOME`.
+The test command is `make lint test elab formal coverage mutants`, which
+`.ci/run` calls after installing what it needs. The tools are Verilator 5.052
+with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys with
+Bitwuzla, a C compiler and Python 3 with NumPy and SciPy. The Yosys
+elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOME`.
 
 | Target | What it runs |
 | --- | --- |
@@ -69,10 +70,17 @@ Yosys elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOME`.
 | `make targets` | target 2 at full length (10,000 singles, two seeds, 10 Gb/s and throttled link) |
 | `make target3` | target 3 at full length (1,000 snapshots per block, two weight sets) |
 | `make target4` | target 4 at full length (200,000 instants of flood) |
-| `make formal` | bounded proofs in `dv/formal/` |
-| `make mutants` | the planted faults of `dv/mutants/mutants.tsv` whose test passes, each on a copy of the tree |
+| `make formal` | the SymbiYosys proofs in `dv/formal/` (k-induction or bounded, each file states which) |
+| `make coverage` | every test again on seed 1 with line, branch and cover point coverage, against the 90% floor and the test plan's cover points |
+| `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of the rows that name one |
 | `make synth` | synthesis of the full chip and slow-corner timing |
 | `make synth-unit KGL_UNIT=<unit>` | synthesis and slow-corner timing of one unit (`SYN_UNIT_BLOCKS`, `SYN_SAMPLE_WIDTH` and `SYN_MERGE_DEPTH` set its build) |
+| `make pnr` | layout of each unit of `PNR_UNITS` with the stock flow at 4 blocks, 12-bit samples and merge depth 64, then sign-off timing at the slow and fast corners |
+| `make pnr-reset` | the routed `kgl_merge` netlist started from X in Icarus, which must leave reset with every control output known |
+
+`make pnr` lays out the seven units one by one from one configuration and one
+SDC, because the full chip is far past 40,000 cells. Even at the reduced
+build, `kgl_lane`, `kgl_ctrl` and `kgl_coinc` are past 40,000 cells.
 
 Failing tests stay in the suite. They are named in `KNOWN_FAILS` in the
 Makefile and in the list below, run with the others, and are reported apart
@@ -104,55 +112,75 @@ names an earlier commit.
 | target 3, largest deviation of a block's snapshot share from its weight's share, at least 1,000 snapshots per block | within 5% | 0.05% (one block at weight 3, fifteen at 2), 0.31% (weights 1 to 8) | `make target3` |
 | target 4, other blocks' singles and coincidences that differ from the run without the flood (20.15 M triggers/s, 200,000 instants) | 0 | 0 of 12,038 singles, 3,508 prompt and 1,362 delayed records | `make target4` |
 | pulse-pair spacing at which every pair gives two arrivals, generator pulse shape | the specification's R is 8 instants | 6 instants (ratios 1:1 and 4:1), 5 (1:4) | `tb_kgl_lane` case `pair_spacing` |
-| merge order and single release at 4 blocks | proof | passes, bounded at depth 14 | `make formal` |
-| planted faults | 30 drawn, all caught or proved equal, at most two waived | 22 caught, 8 survive (listed below), 0 not run | `make mutants` |
-| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps, see `doc/timing.rst` | `make synth-unit` |
-| worst setup slack at the slow corner, full chip | not negative | +445.6 ps, no failing endpoint, 1,134,962 cells, on the earlier commit 2ce43ae | `make synth` |
+| proofs of order, ownership, release once and coincidence priority (FIFO, skid, arbiter, admission, merge, prompt window, egress) | proofs at small sizes, depth stated | 12 of 12 pass, 6 by k-induction and 6 bounded at depths 11 to 20 (see `doc/test_plan.rst`) | `make formal` |
+| RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.4% of lines (3,068 of 3,085), 98.8% of branches (1,002 of 1,014) | `make coverage` |
+| test plan cover points hit | every one | 52 of 55 (three listed below) | `make coverage` |
+| planted faults | 30 drawn, all caught or proved equal, at most two waived | 26 caught, 4 proved equivalent, 0 survive, 0 not run, none waived | `make mutants` |
+| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before the frame timer and lane dead-time changes of `kgl_ctrl` and `kgl_lane`, see `doc/timing.rst` | `make synth-unit` |
+| worst setup slack at the slow corner, full chip | not negative | +390.1 ps, no failing endpoint, 1,173,531 cells, on commit 8f3d9ce | `make synth` |
+| routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge`: all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit`: all, 0, WC +166.5 / +34.7 ps, BC +752.9 / +9.6 ps. Other units not run | `make pnr` |
+| routed `kgl_merge` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it | `make pnr-reset` |
 
 ## Known issues
 
 Each line is a missed target, a failing test, a weakness or a feature not
 built yet.
 
-- Planted faults survive. M05 (APB slave) and M26 (block builder tables) are
-  argued equivalent by reading the RTL but not proved. M06 (reset value of the
-  energy pick arm flag in `kgl_shaper`) is argued equivalent because every
-  hit's own pick comes before the hit leaves the lane. A SymbiYosys miter of
-  two `kgl_shaper` copies failed in its base case, because their un-reset
-  data registers start from different values, and it is not in the tree.
-  M09 survives because frame boundary times are not compared (next line).
-  M21, M23, M28 and M29 need top-level cases with snapshot drops, overrange
-  samples on an enabled block, a stuck channel and a hit whose energy sum is
-  at or below 0, each with its counter read against the model. All eight are
-  in `MUTANT_KNOWN`, and none is waived yet.
-- The Frames section does not say which time base step starts the frame
-  count when the run bit is set inside an instant. In two runs of
-  `tb_kgl_top_pairs` the chip's boundary time is one sample later than the
-  model's, so the bench compares frame numbers only.
+- `tb_kgl_lane_relock_start` fails (listed in `KNOWN_FAILS`). A commit
+  written while a lane is unlocked, with the lane locking again shortly
+  before or after the start step, is decided on the lane's block-stage state,
+  which lags the port by about 19 cycles, instead of on the lock at the start
+  step. The lane then takes the commit at once or falls back to waiting for
+  settle, and its dead time differs from the specification (524 against 474
+  in the test). The lane design document describes the current behaviour.
+- Three cover points of the test plan are never hit, and are named in
+  `COVERAGE_KNOWN_MISS`: a reset while a packet is half sent and `tready` is
+  low, a commit reaching a lane while that block has a single in the buffer,
+  and a full delayed queue after 4,096 cycles of link stall. No test fills
+  the singles buffer (`BUFFER_FULL_DROP`), programs `RESERVED` or `CAP`, or
+  makes `WINDOW_OVERFLOWS` or `DELAY_LINE_DROPS` count.
+- The planted faults M05, M06, M26 and M31 are proved equivalent by
+  k-induction on SymbiYosys miters of a gold and a gate copy
+  (`dv/formal/equiv/`), not by eqy or mcy as the requirements name. eqy
+  proves partitions between matched registers and starts unmatched ones from
+  independent states, so it cannot carry the facts these rows rest on (a
+  completion never comes before the first check cycle after a reset, a hit's
+  pick always ends before its launch). The M06 proof assumes two input rules
+  of the shaper, which `kgl_hitdet_input_chk` asserts in every simulation.
+  M05's line is the reset value of `run_static_write_q`, not of `error_q`.
+- The row M09 left the mutant table because its line is gone from
+  `kgl_ctrl_time` (the frame timer was rewritten), and M31 was drawn in its
+  place with the same script.
+- Several proofs are bounded or cut down: the singles buffer is proved at 4
+  entries (below the legal 64) and the whole admission at depth 18, token
+  buckets never refill in them, the coincidence proof covers the prompt
+  window under the all-pairs policy only, and `kgl_egress` is proved in three
+  parts rather than whole.
 - The flooded block of target 4 packs pulses 4 instants apart, closer than
   the specification's pulse-pair resolution of 8 instants (6 measured with
   the generator's pulse). Its counters equal the model's, but its accounting
   identity against injected pulses cannot hold and is not checked.
-- The model cannot tell a sync accepted in phase 3 that loads exactly the
-  next count from a normal time base step, and would start a pending commit
-  there while the chip does not. No test produces that case.
-- The rule for a lock lost during a drain by instants (apply in cycle
-  `t0(D) + 126`) has been checked at one lane skew only
-  (`tb_kgl_lane_commit_error`).
+- No test changes a block's reservation while singles are held, so the
+  charge rule of the Buffer entries section after such an apply is not
+  exercised.
 - `kgl_ctrl` takes about 10,000 cells per block (167,239 at 16 blocks), nearly
   all of it per-block settings, counters and frame-mark captures in flops.
   They were not moved into register files, because the apply copies every
   setting of a block and a frame boundary captures every counter in one
   cycle, which a RAM port cannot do without a change of the specification.
-- `make synth` of the full chip has completed only on commit 2ce43ae, which
-  predates the new arrival detector, the merge pop register and the other
-  changes of the units. A run on the current RTL was stopped before it
-  finished. Every unit has been synthesized on RTL equal to the current one.
-  The hierarchy is kept, but slang gives every instance a module
-  of its own, so the 16 lanes are synthesized one by one rather than once.
-- `make pnr` has not been run on any unit, and no timing has been taken at
-  the fast corner or after clock tree synthesis.
-- The coverage target and formal properties of the units other than the
-  merge are not in CI yet.
-- The stream checker keeps its mismatch messages in a 4 kB buffer, so a long
-  failing run reports only its first mismatches.
+- `make synth` of the full chip (commit 8f3d9ce, RTL equal to the current
+  one) meets timing at the slow corner only. Hold and the fast corner are
+  timed only in the unit layouts. The hierarchy is kept, but slang gives
+  every instance a module of its own, so the 16 lanes are synthesized one by
+  one rather than once.
+- `make pnr` has passed on `kgl_merge` and `kgl_admit` only. The layouts of
+  `kgl_egress` and `kgl_blockbuild` were still running when this was
+  written, and `kgl_lane`, `kgl_ctrl` and `kgl_coinc` (each past 40,000
+  cells even at the reduced build) have not been started. No synthesized or
+  routed netlist has run a top-level test: the top-level testbench needs
+  Verilator, which cannot read the user primitives of the ASAP7 cell models.
+  The reset-from-X check has been run on the routed `kgl_merge` only.
+- The coverage exclusions name lines by number and must be checked again
+  whenever those files change. Eight of them stand for branches that end in
+  `return`, which Verilator 5.052 never counts
+  (`dv/tests/cases/verilator_return_coverage.sv`).
