@@ -735,6 +735,13 @@ SYN_SAMPLE_WIDTH=<width>``.
      - 8,126
      - 6
      - 508.8
+   * - 16
+     - 4fddb10
+     - 49,551
+     - 8,664.8
+     - 8,135
+     - 6
+     - 503.7
 
 The run on ecfdc77 adds a later change to the dead-time count in
 ``kgl_hitdet``. On the newer commits

@@ -94,12 +94,9 @@ as explicit replication of the sign bit, with operands at the result width.
 
 ## Measured results
 
-The target 2, 3 and 4 figures come from the simulation commands that their
-make targets run, on builds that predate the last lane change (the dead time
-of steps after a lock lost before a drain), which none of those runs
-exercises. The CI run of the current tree passes their short versions. The
-other figures were measured on RTL equal to the current one unless the row
-names an earlier commit.
+Every figure was measured on RTL equal to the current one unless the row
+names an earlier commit. Target 3 with the second weight set (weights 1 to 8)
+was last run on an earlier commit.
 
 | Figure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
@@ -113,10 +110,10 @@ names an earlier commit.
 | target 4, other blocks' singles and coincidences that differ from the run without the flood (20.15 M triggers/s, 200,000 instants) | 0 | 0 of 12,038 singles, 3,508 prompt and 1,362 delayed records | `make target4` |
 | pulse-pair spacing at which every pair gives two arrivals, generator pulse shape | the specification's R is 8 instants | 6 instants (ratios 1:1 and 4:1), 5 (1:4) | `tb_kgl_lane` case `pair_spacing` |
 | proofs of order, ownership, release once and coincidence priority (FIFO, skid, arbiter, admission, merge, prompt window, egress) | proofs at small sizes, depth stated | 12 of 12 pass, 6 by k-induction and 6 bounded at depths 11 to 20 (see `doc/test_plan.rst`) | `make formal` |
-| RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.4% of lines (3,068 of 3,085), 98.8% of branches (1,002 of 1,014) | `make coverage` |
+| RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.4% of lines (3,068 of 3,085), 98.9% of branches (1,003 of 1,014) | `make coverage` |
 | test plan cover points hit | every one | 52 of 55 (three listed below) | `make coverage` |
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 26 caught, 4 proved equivalent, 0 survive, 0 not run, none waived | `make mutants` |
-| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before the frame timer and lane dead-time changes of `kgl_ctrl` and `kgl_lane`, see `doc/timing.rst` | `make synth-unit` |
+| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before the frame timer and lane dead-time changes of `kgl_ctrl` and `kgl_lane`. The current lane at 16 bits: +503.7 ps. See `doc/timing.rst` | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +390.1 ps, no failing endpoint, 1,173,531 cells, on commit 8f3d9ce | `make synth` |
 | routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge`: all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit`: all, 0, WC +166.5 / +34.7 ps, BC +752.9 / +9.6 ps. Other units not run | `make pnr` |
 | routed `kgl_merge` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it | `make pnr-reset` |
