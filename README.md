@@ -95,8 +95,7 @@ as explicit replication of the sign bit, with operands at the result width.
 ## Measured results
 
 Every figure was measured on RTL equal to the current one unless the row
-names an earlier commit. Target 3 with the second weight set (weights 1 to 8)
-was last run on an earlier commit.
+names an earlier commit.
 
 | Figure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
