@@ -253,6 +253,23 @@ runtime is that of the flow alone, with ``NUM_CORES=4`` on a shared machine.
      - 9.6
      - 70 min
      - pass
+   * - ``kgl_egress``
+     - not read
+     - all
+     - 0
+     - 328.1
+     - 20.9
+     - 838.0
+     - -2.9
+     - about 60 min
+     - fail
+
+``kgl_egress`` misses hold at the fast corner on 12 endpoints by up to
+2.9 ps. Each runs from the input port ``coinc_egress_delayed`` straight into
+the write data pins of the delayed queue's register file macro, with no cell
+between them. The flow's hold repair does not buffer these port paths, so the
+fix is either a register on the queue's write data or a hold margin for
+port-to-macro paths in the layout configuration. Neither has been tried.
 
 In ``kgl_merge`` the worst setup path at both corners is the horizon
 compare (``ctrl_merge_horizon[1]`` to ``horizon_before_q[47]``, 11 cells).

@@ -114,7 +114,7 @@ names an earlier commit.
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 26 caught, 4 proved equivalent, 0 survive, 0 not run, none waived | `make mutants` |
 | worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before the frame timer and lane dead-time changes of `kgl_ctrl` and `kgl_lane`. The current lane at 16 bits: +503.7 ps. See `doc/timing.rst` | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +390.1 ps, no failing endpoint, 1,173,531 cells, on commit 8f3d9ce | `make synth` |
-| routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge`: all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit`: all, 0, WC +166.5 / +34.7 ps, BC +752.9 / +9.6 ps. Other units not run | `make pnr` |
+| routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge`: all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit`: all, 0, WC +166.5 / +34.7 ps, BC +752.9 / +9.6 ps. `kgl_egress`: all, 0, WC +328.1 / +20.9 ps, BC +838.0 / -2.9 ps (fails). Other units not run | `make pnr` |
 | routed `kgl_merge` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it | `make pnr-reset` |
 
 ## Known issues
@@ -169,10 +169,13 @@ built yet.
   timed only in the unit layouts. The hierarchy is kept, but slang gives
   every instance a module of its own, so the 16 lanes are synthesized one by
   one rather than once.
-- `make pnr` has passed on `kgl_merge` and `kgl_admit` only. The layouts of
-  `kgl_egress` and `kgl_blockbuild` were still running when this was
-  written, and `kgl_lane`, `kgl_ctrl` and `kgl_coinc` (each past 40,000
-  cells even at the reduced build) have not been started. No synthesized or
+- `make pnr` has passed on `kgl_merge` and `kgl_admit` only. `kgl_egress`
+  routes with no DRC violation but misses hold at the fast corner by 2.9 ps
+  on 12 paths from the input port `coinc_egress_delayed` straight into the
+  write data of the delayed queue's register file macro (see
+  `doc/timing.rst`). The layout of `kgl_blockbuild` was still running when
+  this was written, and `kgl_lane`, `kgl_ctrl` and `kgl_coinc` (each past
+  40,000 cells even at the reduced build) have not been started. No synthesized or
   routed netlist has run a top-level test: the top-level testbench needs
   Verilator, which cannot read the user primitives of the ASAP7 cell models.
   The reset-from-X check has been run on the routed `kgl_merge` only.
