@@ -267,8 +267,8 @@ runtime is that of the flow alone, with ``NUM_CORES=4`` on a shared machine.
 ``kgl_egress`` misses hold at the fast corner on 12 endpoints by up to
 2.9 ps. Each runs from the input port ``coinc_egress_delayed`` straight into
 the write data pins of the delayed queue's register file macro, with no cell
-between them. The flow's hold repair does not buffer these port paths, so the
-fix is either a register on the queue's write data or a hold margin for
+between them. The flow's hold repair left these paths failing in this run, and
+the fix is either a register on the queue's write data or a hold margin for
 port-to-macro paths in the layout configuration. Neither has been tried.
 
 In ``kgl_merge`` the worst setup path at both corners is the horizon
