@@ -173,8 +173,8 @@ built yet.
   routes with no DRC violation but misses hold at the fast corner by 2.9 ps
   on 12 paths from the input port `coinc_egress_delayed` straight into the
   write data of the delayed queue's register file macro (see
-  `doc/timing.rst`). The layout of `kgl_blockbuild` was still running when
-  this was written, and `kgl_lane`, `kgl_ctrl` and `kgl_coinc` (each past
+  `doc/timing.rst`). The layout of `kgl_blockbuild` was stopped before it
+  finished, and `kgl_lane`, `kgl_ctrl` and `kgl_coinc` (each past
   40,000 cells even at the reduced build) have not been started. No synthesized or
   routed netlist has run a top-level test: the top-level testbench needs
   Verilator, which cannot read the user primitives of the ASAP7 cell models.
