@@ -45,3 +45,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Hold repair aims 20 ps past zero. The parasitics of the final route make
+# some short paths faster than the estimates that CTS and global route repair
+# against, and a port wired straight into a macro pin then missed hold at the
+# fast corner by a few picoseconds.
+export HOLD_SLACK_MARGIN = 20
