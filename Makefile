@@ -87,16 +87,19 @@ ELAB_STAMPS := $(foreach config,$(ELAB_TOPS),$(call elab_stamp,$(config)))
 LINT_ITEMS := $(foreach config,$(LINT_TOPS),$(call lint_stamp,$(config)):$(config))
 ELAB_ITEMS := $(foreach config,$(ELAB_TOPS),$(call elab_stamp,$(config)):$(config))
 
-# Tests: every test directory is one Verilator build of all its .sv files,
-# run once per seed. The top is tb_<dir> unless TB_<dir> names another one.
-# Per test a group may also set SEEDS_<dir>, PLUSARGS_<dir>, VFLAGS_<dir> and
-# SRCS_<dir> (extra .sv, .c or .cpp files). A run passes when it exits with 0,
-# prints "PASS <top>" and prints no error.
+# Tests: every unit test directory is one Verilator build of all its .sv
+# files, run once per seed. The top is tb_<dir> unless TB_<dir> names another
+# one. A build may also set VFLAGS_<build> and SRCS_<build> (extra .sv, .c or
+# .cpp files), and a test SEEDS_<test>, PLUSARGS_<test> and SIM_<test>, the
+# build it runs when that is not its own (the lane and top-level tests share
+# one build per configuration). A run passes when it exits with 0, prints
+# "PASS tb_<test>" and prints no error.
 UNIT_TESTS := $(sort $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 include dv/lane/lane.mk
 include dv/top/top.mk
 TOP_TESTS ?= $(TOP_TESTS_ALL)
 TESTS := $(UNIT_TESTS) $(LANE_TESTS) $(TOP_TESTS)
+SIM_BUILDS := $(notdir $(UNIT_TESTS)) $(LANE_BUILDS) $(sort $(foreach test,$(TOP_TESTS),$(SIM_$(test))))
 
 # C reference model and waveform generator
 include dv/model/model.mk
@@ -109,9 +112,10 @@ SEEDS ?= 1 2 3
 KNOWN_FAILS ?= tb_kgl_lane_relock_start
 TEST_TIMEOUT ?= 1200
 
-$(foreach test,$(TESTS),$(eval TEST_DIR_$(notdir $(test)) := $(test)))
+$(foreach test,$(UNIT_TESTS),$(eval TEST_DIR_$(notdir $(test)) := $(test)))
 test_seeds = $(or $(SEEDS_$(1)),$(SEEDS))
 test_top = $(or $(TB_$(1)),tb_$(1))
+test_simv = $(BUILD)/sim/$(or $(SIM_$(1)),$(1))/simv
 RUN_STAMPS := $(foreach test,$(notdir $(TESTS)),\
   $(foreach seed,$(call test_seeds,$(test)),$(BUILD)/sim/$(test)/seed$(seed).pass))
 RUN_ITEMS := $(foreach test,$(notdir $(TESTS)),\
@@ -188,17 +192,23 @@ $(BUILD)/elab/%.ok: FORCE
 
 .SECONDEXPANSION:
 
-# One Verilator build per test directory
-$(BUILD)/sim/%/simv: $$(wildcard $$(TEST_DIR_$$*)/*.sv) $$(SRCS_$$*) $(SOURCES)
+# One Verilator build per unit test directory or configuration
+$(BUILD)/sim/%/simv: $$(wildcard $$(TEST_DIR_$$*)/*.sv $$(TEST_DIR_$$*)/tests/*.svh) $$(SRCS_$$*) $(SOURCES)
 	@mkdir -p $(@D)
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VFLAGS_$*) --Mdir $(@D) -o simv --top-module $(call test_top,$*) \
 	  $(VLT) -f $(SIM_F) -f $(DV_F) $(wildcard $(TEST_DIR_$*)/*.sv) $(SRCS_$*) \
 	  > $(@D)/build.log 2>&1
 
-# One run; it passes on exit code 0 with the PASS line and no error
-$(BUILD)/sim/%.pass: $$(@D)/simv FORCE
+# The build of one test, for example make simv-kgl_top_chain
+simv-%: $$(call test_simv,$$*)
+	@true
+
+# One run in the test's own folder; it passes on exit code 0 with the PASS
+# line and no error
+$(BUILD)/sim/%.pass: $$(call test_simv,$$(*D)) FORCE
+	@mkdir -p $(@D)
 	@rm -f $@ $(BUILD)/sim/$*.log
-	@cd $(@D) && { timeout $(TEST_TIMEOUT) ./simv $(SIM_RUN_FLAGS) \
+	@cd $(@D) && { timeout $(TEST_TIMEOUT) $(abspath $(call test_simv,$(*D))) $(SIM_RUN_FLAGS) \
 	  +verilator+seed+$(patsubst seed%,%,$(*F)) +seed=$(patsubst seed%,%,$(*F)) \
 	  $(PLUSARGS_$(*D)) > $(*F).log 2>&1 || { status=$$?; \
 	  [ $$status -ne 124 ] || echo "TIMEOUT after $(TEST_TIMEOUT) s" >> $(*F).log; exit $$status; }; }
@@ -213,7 +223,7 @@ $(BUILD)/sim/%-check.pass: FORCE
 	@$(MAKE) --no-print-directory $*-check > $(BUILD)/sim/$*-check.log 2>&1
 	@touch $@
 
-$(BUILD)/sim/target1.pass: $(BUILD)/sim/kgl_lane/simv FORCE
+$(BUILD)/sim/target1.pass: $(call test_simv,kgl_lane) FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
 	@$(MAKE) --no-print-directory target1 > $(BUILD)/sim/target1.log 2>&1
@@ -265,8 +275,8 @@ COVERAGE_KNOWN_MISS ?= kgl_top_cov.c_reset_in_packet_stalled kgl_top_cov.c_commi
 
 ifeq ($(KGL_COVERAGE),1)
 VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
-$(foreach test,$(COVERAGE_TESTS),\
-  $(eval SRCS_$(test) := $(filter-out $(COVERAGE_SOURCES),$(SRCS_$(test))) $(COVERAGE_SOURCES)))
+$(foreach build,$(SIM_BUILDS),\
+  $(eval SRCS_$(build) := $(filter-out $(COVERAGE_SOURCES),$(SRCS_$(build))) $(COVERAGE_SOURCES)))
 endif
 
 .PHONY: coverage

@@ -2,10 +2,28 @@ Top-level test plan
 ===================
 
 The top-level tests drive the whole chip, ``kgl_top``, from its ports and check
-everything that comes out against the C reference model. Each test is its own
-Verilator build under ``dv/top/``, with assertions on, random initial state and
-fixed seeds. The shared bench in ``dv/top/common/`` holds the parts every test
-uses, and ``dv/top/top.mk`` lists the builds for the Makefile.
+everything that comes out against the C reference model. They run with
+assertions on, random initial state and fixed seeds. The testbench top,
+``tb_kgl_top`` in ``dv/top/``, is built once for each configuration of
+``NUM_BLOCKS``, ``SAMPLE_WIDTH`` and ``MERGE_DEPTH`` and runs the test that
+``+test=<name>`` names, so every test of one configuration shares one build.
+The shared bench in ``dv/top/common/`` holds the parts every test uses, and
+``dv/top/top.mk`` lists every test with its configuration, seeds and
+plusargs.
+
+A test is the file ``dv/top/tests/<name>.svh``, which holds the task
+``<name>_body``. The task may declare its own localparams and variables, uses
+``u_bench`` and the three parameters of ``tb_kgl_top``, takes its seed from
+``test_seed()`` (``+seed``, 1 by default) and ends with
+``u_bench.finish("tb_<name>")``, so the run prints ``PASS tb_<name>``. Some
+tests need functions, tasks or variables beside the body, which a task
+cannot hold. Those go into a generate block named after the test in the same
+file (``kgl_top_counters`` is an example), so their names cannot clash with
+another test's. ``kgl_top_stream_log``, which records the output stream of
+two runs for comparison, is instantiated in every build as ``u_log``. A new
+test takes one line in ``tb_kgl_top.sv``, ```KGL_TOP_TEST(<name>)``, which
+includes the file and runs the task under ``+test=<name>``, and one line in
+``top.mk``. An unknown test name fails the run.
 
 Bench
 -----

@@ -1,11 +1,26 @@
 # Lane testbenches and the target 1 measurement, included from the top Makefile
 
-# The other lane tests are small tops that run the kgl_lane bench with their
-# own suite or sample width
+# Every lane test runs tb_kgl_lane with its own suite, from one build per
+# sample width. The suite and the name on the PASS line come as plusargs.
 LANE_TB_DIR := dv/lane/kgl_lane
-LANE_SUITES := kgl_lane_random kgl_lane_w12 kgl_lane_w16 kgl_lane_commit_error \
-  kgl_lane_drain_lock kgl_lane_sync_commit kgl_lane_edges kgl_lane_relock_start
-LANE_TESTS += $(LANE_TB_DIR) $(addprefix dv/lane/,$(LANE_SUITES))
+LANE_WIDTHS := 12 14 16
+LANE_BUILDS := $(addprefix lane_w,$(LANE_WIDTHS))
+
+# $(1) test, $(2) sample width, $(3) suite
+define lane_test
+LANE_TESTS += $(1)
+SIM_$(1) := lane_w$(2)
+PLUSARGS_$(1) := +suite=$(3) +name=tb_$(1)
+endef
+$(eval $(call lane_test,kgl_lane,14,directed))
+$(eval $(call lane_test,kgl_lane_random,14,random))
+$(eval $(call lane_test,kgl_lane_w12,12,random))
+$(eval $(call lane_test,kgl_lane_w16,16,random))
+$(eval $(call lane_test,kgl_lane_commit_error,14,commit_error))
+$(eval $(call lane_test,kgl_lane_drain_lock,14,drain_lock_loss))
+$(eval $(call lane_test,kgl_lane_sync_commit,14,sync_commit))
+$(eval $(call lane_test,kgl_lane_edges,14,edges))
+$(eval $(call lane_test,kgl_lane_relock_start,14,relock_at_start))
 
 LANE_RTL := $(addprefix rtl/lane/,kgl_lane_pkg.sv kgl_ingress.sv kgl_mwd.sv kgl_arrival.sv kgl_shaper.sv \
   kgl_cft.sv kgl_hitdet.sv kgl_hit_record.sv kgl_snapshot.sv kgl_lane.sv)
@@ -26,7 +41,7 @@ LANE_VFLAGS = -CFLAGS $(WAVEGEN_DPI_CFLAGS) -CFLAGS -I$(abspath $(WAVEGEN_SOURCE
 
 # Verilator relinks only when one of its own inputs changed, so a newer model
 # library removes the old binary before the build runs
-LANE_SIMS = $(foreach test,$(notdir $(LANE_TESTS)),$(BUILD)/sim/$(test)/simv)
+LANE_SIMS = $(foreach build,$(LANE_BUILDS),$(BUILD)/sim/$(build)/simv)
 
 .SECONDEXPANSION:
 $(LANE_SIMS): %/simv: %/model.stamp
@@ -35,13 +50,13 @@ $(LANE_SIMS:simv=model.stamp): $$(MODEL_LIBRARY)
 	@rm -f $(@D)/simv
 	@touch $@
 
-SRCS_kgl_lane = $(LANE_LINK)
-VFLAGS_kgl_lane = $(LANE_VFLAGS)
-PLUSARGS_kgl_lane = +suite=directed
+$(foreach width,$(LANE_WIDTHS),\
+  $(eval TEST_DIR_lane_w$(width) := $(LANE_TB_DIR))\
+  $(eval TB_lane_w$(width) := tb_kgl_lane)\
+  $(eval SRCS_lane_w$(width) = $$(LANE_LINK))\
+  $(eval VFLAGS_lane_w$(width) = $$(LANE_VFLAGS) -GSAMPLE_WIDTH=$(width)))
 SEEDS_kgl_lane_random = 1 2 3 4 5 6 7 8
-$(foreach test,$(LANE_SUITES),$(eval SRCS_$(test) = $$(wildcard $$(LANE_TB_DIR)/*.sv) $$(LANE_LINK)))
-$(foreach test,$(LANE_SUITES),$(eval VFLAGS_$(test) = $$(LANE_VFLAGS)))
-$(foreach test,kgl_lane $(LANE_SUITES),$(eval SEEDS_$(test) ?= 1))
+$(foreach test,$(LANE_TESTS),$(eval SEEDS_$(test) ?= 1))
 
 # Target 1: the isolated-pulse sweep through the lane, measured against the
 # double-precision chain. The run itself checks every hit against the C model.
@@ -52,10 +67,10 @@ TARGET1_ROUNDS ?= 6
 TARGET1_SEED := 1
 
 .PHONY: target1
-target1: $(BUILD)/sim/kgl_lane/simv
+target1: $(BUILD)/sim/$(SIM_kgl_lane)/simv
 	@mkdir -p $(TARGET1_DIR)
 	@rm -f $(TARGET1_RECORD).*
-	@$(BUILD)/sim/kgl_lane/simv $(SIM_RUN_FLAGS) +verilator+seed+$(TARGET1_SEED) +suite=sweep \
+	@$< $(SIM_RUN_FLAGS) +verilator+seed+$(TARGET1_SEED) +suite=sweep \
 	  +rounds=$(TARGET1_ROUNDS) +record=$(TARGET1_RECORD) > $(TARGET1_DIR)/sim.log 2>&1; \
 	grep -E '^(case|MISMATCH)' $(TARGET1_DIR)/sim.log; echo; \
 	$(PYTHON) dv/pymodel/kgl_accuracy.py $(TARGET1_RECORD).codes $(TARGET1_RECORD).hits \

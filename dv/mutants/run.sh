@@ -35,7 +35,7 @@ run_one() {
   fi
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
     'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
-  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 "build/sim/$test/simv" \
+  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 "simv-$test" \
     > "$copy/build.out" 2>&1; then
     echo "NOT-RUN $id build error: $file:$line '$old' -> '$new' ($test)"
     return

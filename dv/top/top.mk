@@ -27,94 +27,89 @@ $(TOP_TB_LIBRARY): $(foreach source,$(TOP_TB_C_SOURCES),$(TOP_TB_C_BUILD)/$(base
 	$(AR) rcs $@ $^
 
 TOP_TB_SOURCES := $(TOP_TB_COMMON)/kgl_top_tb_pkg.sv $(TOP_TB_COMMON)/kgl_top_bench.sv \
+  $(TOP_TB_COMMON)/kgl_top_stream_log.sv \
   dv/checkers/kgl_top_model_chk.sv dv/checkers/kgl_top_model_bind.sv $(TOP_TB_LIBRARY)
-TOP_TB_CHAIN := dv/top/kgl_top_chain/tb_kgl_top_chain.sv
 
-TOP_TESTS_ALL := \
-  dv/top/kgl_top_reset \
-  dv/top/kgl_top_chain \
-  dv/top/kgl_top_pairs \
-  dv/top/kgl_top_time \
-  dv/top/kgl_top_static \
-  dv/top/kgl_top_target2 \
-  dv/top/kgl_top_backlog \
-  dv/top/kgl_top_holdoff32 \
-  dv/top/kgl_top_sweep_small \
-  dv/top/kgl_top_snapshot \
-  dv/top/kgl_top_isolation \
-  dv/top/kgl_top_reconfig \
-  dv/top/kgl_top_counters
+# Every test is a task in dv/top/tests/, included by dv/top/tb_kgl_top.sv,
+# which runs the one that +test names. Each configuration of NUM_BLOCKS,
+# SAMPLE_WIDTH and MERGE_DEPTH is one build, named top_<blocks>_<width>_<depth>.
+# $(1) test, $(2) the three parameters, $(3) seeds, $(4) plusargs
+define top_test
+TOP_TESTS_ALL += $(1)
+SIM_$(1) := top_$(subst $(space),_,$(strip $(2)))
+SEEDS_$(1) := $(3)
+PLUSARGS_$(1) := +test=$(1) $(4)
+TOP_CONFIGS_BUILT += $(subst $(space),_,$(strip $(2)))
+endef
+empty :=
+space := $(empty) $(empty)
+TOP_TESTS_ALL :=
+TOP_CONFIGS_BUILT :=
 
-SRCS_kgl_top_reset := $(TOP_TB_SOURCES)
-SRCS_kgl_top_chain := $(TOP_TB_SOURCES)
-SRCS_kgl_top_pairs := $(TOP_TB_SOURCES)
-SRCS_kgl_top_time := $(TOP_TB_SOURCES)
-SRCS_kgl_top_static := $(TOP_TB_SOURCES)
-SRCS_kgl_top_target2 := $(TOP_TB_SOURCES)
-SRCS_kgl_top_backlog := $(TOP_TB_SOURCES)
-SRCS_kgl_top_holdoff32 := $(TOP_TB_SOURCES)
-SRCS_kgl_top_sweep_small := $(TOP_TB_SOURCES) $(TOP_TB_CHAIN)
-SRCS_kgl_top_snapshot := $(TOP_TB_SOURCES) dv/top/kgl_top_isolation/kgl_top_stream_log.sv
-SRCS_kgl_top_isolation := $(TOP_TB_SOURCES)
-SRCS_kgl_top_reconfig := $(TOP_TB_SOURCES) dv/top/kgl_top_isolation/kgl_top_stream_log.sv
-SRCS_kgl_top_counters := $(TOP_TB_SOURCES)
+# Test, NUM_BLOCKS SAMPLE_WIDTH MERGE_DEPTH, seeds and plusargs
+$(eval $(call top_test,kgl_top_reset,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_chain,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_pairs,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_time,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_static,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_target2,16 14 128,1 2,+singles=2000))
+$(eval $(call top_test,kgl_top_backlog,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_holdoff32,32 16 512,1 2))
+$(eval $(call top_test,kgl_top_sweep_small,4 12 64,1 2))
+$(eval $(call top_test,kgl_top_snapshot,16 14 128,1,+snapshots=50))
+$(eval $(call top_test,kgl_top_isolation,16 14 128,1,+instants=12000))
+$(eval $(call top_test,kgl_top_reconfig,32 12 64,1))
+$(eval $(call top_test,kgl_top_counters,16 14 128,1 2))
+
+# One build per configuration
+TOP_BUILDS := $(addprefix top_,$(sort $(TOP_CONFIGS_BUILT)))
+top_parameter = $(word $(2),$(subst _, ,$(patsubst top_%,%,$(1))))
+$(foreach build,$(TOP_BUILDS),\
+  $(eval TEST_DIR_$(build) := dv/top)\
+  $(eval TB_$(build) := tb_kgl_top)\
+  $(eval SRCS_$(build) := $(TOP_TB_SOURCES))\
+  $(eval VFLAGS_$(build) := -Idv/top/tests -GNUM_BLOCKS=$(call top_parameter,$(build),1) \
+    -GSAMPLE_WIDTH=$(call top_parameter,$(build),2) -GMERGE_DEPTH=$(call top_parameter,$(build),3)))
 
 # Verilator keeps a simv whose own inputs did not change, even when the C
 # library did, so a newer library removes the simv to force the link.
-TOP_SIMS := $(foreach test,$(TOP_TESTS_ALL),$(BUILD)/sim/$(notdir $(test))/simv)
+TOP_SIMS := $(foreach build,$(TOP_BUILDS),$(BUILD)/sim/$(build)/simv)
 $(TOP_SIMS): %/simv: %/library.stamp
 $(TOP_SIMS:simv=library.stamp): $(TOP_TB_LIBRARY)
 	@mkdir -p $(@D)
 	@rm -f $(@D)/simv
 	@touch $@
 
-SEEDS_kgl_top_reset := 1 2
-SEEDS_kgl_top_chain := 1 2
-SEEDS_kgl_top_pairs := 1 2
-SEEDS_kgl_top_time := 1 2
-SEEDS_kgl_top_static := 1 2
-SEEDS_kgl_top_target2 := 1 2
-SEEDS_kgl_top_backlog := 1 2
-SEEDS_kgl_top_holdoff32 := 1 2
-SEEDS_kgl_top_sweep_small := 1 2
-SEEDS_kgl_top_snapshot := 1
-SEEDS_kgl_top_isolation := 1
-SEEDS_kgl_top_reconfig := 1
-SEEDS_kgl_top_counters := 1 2
-
-# The CI run of target 2 is short; make targets runs it at full length.
-PLUSARGS_kgl_top_target2 := +singles=2000
-PLUSARGS_kgl_top_snapshot := +snapshots=50
-PLUSARGS_kgl_top_isolation := +instants=12000
+# Full-length targets, each run from its test's folder with the test's build.
+# CI runs them short: 2,000 singles for target 2, a floor of 50 snapshots per
+# block for target 3 and 12,000 instants of flood for target 4.
 TARGET2_SINGLES ?= 10000
 TARGET2_SEEDS ?= 1 2
-
-.PHONY: targets
-targets: $(BUILD)/sim/kgl_top_target2/simv
-	@cd $(BUILD)/sim/kgl_top_target2 && for seed in $(TARGET2_SEEDS); do \
-	  ./simv $(SIM_RUN_FLAGS) +verilator+seed+$$seed +seed=$$seed +singles=$(TARGET2_SINGLES) \
-	    > target2_seed$$seed.log 2>&1; \
-	  grep -E '^(target|block|PASS|FAIL)' target2_seed$$seed.log; \
-	  grep -q '^PASS tb_kgl_top_target2$$' target2_seed$$seed.log || exit 1; \
-	done
-
-# Targets 3 and 4 at full length. CI runs both tests short, with a floor of 50
-# snapshots per block and 12,000 instants of flood.
 TARGET3_SNAPSHOTS ?= 1000
 TARGET4_INSTANTS ?= 200000
+top_simv = $(BUILD)/sim/$(SIM_$(1))/simv
 
-.PHONY: target3 target4
-target3: $(BUILD)/sim/kgl_top_snapshot/simv
-	@cd $(BUILD)/sim/kgl_top_snapshot && for set in 0 1; do \
-	  ./simv $(SIM_RUN_FLAGS) +verilator+seed+1 +seed=1 +shares_only +weight_set=$$set \
-	    +snapshots=$(TARGET3_SNAPSHOTS) > target3_set$$set.log 2>&1; \
-	  grep -E '^(target|block|PASS|FAIL)' target3_set$$set.log; \
-	  grep -q '^PASS tb_kgl_top_snapshot$$' target3_set$$set.log || exit 1; \
+# One run in the test's folder that prints its figures and must pass: $(1)
+# test, $(2) log, $(3) plusargs, $(4) first words of the lines to print
+top_target = mkdir -p $(BUILD)/sim/$(1) && \
+  ( cd $(BUILD)/sim/$(1) && $(abspath $(call top_simv,$(1))) $(SIM_RUN_FLAGS) +test=$(1) $(3) \
+    > $(2) 2>&1 ); \
+  grep -E '^($(4)|PASS|FAIL)' $(BUILD)/sim/$(1)/$(2); \
+  grep -q '^PASS tb_$(1)$$' $(BUILD)/sim/$(1)/$(2)
+
+.PHONY: targets target3 target4
+targets: $(call top_simv,kgl_top_target2)
+	@for seed in $(TARGET2_SEEDS); do \
+	  $(call top_target,kgl_top_target2,target2_seed$$seed.log,+verilator+seed+$$seed +seed=$$seed \
+	    +singles=$(TARGET2_SINGLES),target|block) || exit 1; \
 	done
 
-target4: $(BUILD)/sim/kgl_top_isolation/simv
-	@cd $(BUILD)/sim/kgl_top_isolation && \
-	  ./simv $(SIM_RUN_FLAGS) +verilator+seed+1 +seed=1 +instants=$(TARGET4_INSTANTS) \
-	    > target4.log 2>&1; \
-	  grep -E '^(target|run|  admission|PASS|FAIL)' target4.log; \
-	  grep -q '^PASS tb_kgl_top_isolation$$' target4.log
+target3: $(call top_simv,kgl_top_snapshot)
+	@for set in 0 1; do \
+	  $(call top_target,kgl_top_snapshot,target3_set$$set.log,+verilator+seed+1 +seed=1 +shares_only \
+	    +weight_set=$$set +snapshots=$(TARGET3_SNAPSHOTS),target|block) || exit 1; \
+	done
+
+target4: $(call top_simv,kgl_top_isolation)
+	@$(call top_target,kgl_top_isolation,target4.log,+verilator+seed+1 +seed=1 \
+	  +instants=$(TARGET4_INSTANTS),target|run|  admission)

@@ -72,6 +72,7 @@ module tb_kgl_lane #(
   logic clk = 1'b0;
   longint cycles = 0;
   lane_env env;
+  string top_name;
 
   always #(HALF_PERIOD_NS) clk = ~clk;
 
@@ -1241,10 +1242,11 @@ module tb_kgl_lane #(
     int seed;
     int rounds;
     if (!$value$plusargs("suite=%s", suite)) suite = SUITE;
+    if (!$value$plusargs("name=%s", top_name)) top_name = TOP_NAME;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("record=%s", record_prefix)) record_prefix = "";
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
-    env = new(bus, SAMPLE_WIDTH, TOP_NAME);
+    env = new(bus, SAMPLE_WIDTH, top_name);
     env.verbose = $test$plusargs("verbose");
 
     // A falling edge before the first clock edge, because the random initial
@@ -1277,21 +1279,21 @@ module tb_kgl_lane #(
         case_arrival_at_apply();
       end
       default: begin
-        $display("FAIL %s: unknown suite %s", TOP_NAME, suite);
+        $display("FAIL %s: unknown suite %s", top_name, suite);
         $fatal(1);
       end
     endcase
 
-    $display("%s: %0d hits checked, lane latency %0d to %0d cycles after the model", TOP_NAME,
+    $display("%s: %0d hits checked, lane latency %0d to %0d cycles after the model", top_name,
              env.total_hits, env.latency_low, env.latency_high);
     if (env.total_hits == 0) verdict = "none compared";
     else verdict = (env.hit_errors == 0) ? "pass" : "FAIL";
     $display("%-36s %14d %14s  %s", "hits not bit-exact to the C model", env.hit_errors, "0",
              verdict);
     if (env.passed()) begin
-      $display("PASS %s", TOP_NAME);
+      $display("PASS %s", top_name);
     end else begin
-      $display("FAIL %s: %0d mismatches in %0d of %0d cases", TOP_NAME, env.total_errors,
+      $display("FAIL %s: %0d mismatches in %0d of %0d cases", top_name, env.total_errors,
                env.cases_failed, env.cases_run);
     end
     $finish;
@@ -1300,7 +1302,7 @@ module tb_kgl_lane #(
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > CYCLE_LIMIT) begin
-      $display("FAIL %s: watchdog after %0d cycles", TOP_NAME, cycles);
+      $display("FAIL %s: watchdog after %0d cycles", top_name, cycles);
       $fatal(1);
     end
   end

@@ -1,8 +1,6 @@
 // Target 4: one block flooded at 20 M pulses/s, the other blocks bit-identical to a run without it
-module tb_kgl_top_isolation;
-  import kgl_top_tb_pkg::*;
-
-  localparam int BLOCKS = 16;
+if (1) begin : kgl_top_isolation
+  localparam int BLOCKS = NUM_BLOCKS;
   localparam int FLOODED = 6;
   localparam int RUNS = 2;
   localparam int SETTLE_CYCLES = 4000;
@@ -26,19 +24,6 @@ module tb_kgl_top_isolation;
   int differences;
   longint injected[RUNS][BLOCKS];
   longint compared_singles;
-
-  kgl_top_bench u_bench ();
-
-  kgl_top_stream_log #(
-      .NUM_BLOCKS(BLOCKS)
-  ) u_log (
-      .clk   (u_bench.clk),
-      .rst_n (u_bench.rst_n),
-      .tdata (u_bench.m_axis_tdata),
-      .tvalid(u_bench.m_axis_tvalid),
-      .tready(u_bench.m_axis_tready),
-      .tlast (u_bench.m_axis_tlast)
-  );
 
   // Pairs only among the fifteen other blocks, which keep 500 k pulses/s each
   function automatic string traffic(input bit flood);
@@ -106,14 +91,11 @@ module tb_kgl_top_isolation;
     end
   endfunction
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+  task automatic run();
+    seed = test_seed();
     if (!$value$plusargs("instants=%d", instants)) begin
       instants = 12_000;
     end
-    void'($urandom(seed));
     excluded = 1 << FLOODED;
     u_log.excluded_blocks = excluded;
     u_bench.setup(seed, CYCLE_LIMIT);
@@ -174,6 +156,9 @@ module tb_kgl_top_isolation;
     $display("target 4: %0d singles, %0d prompt and %0d delayed records of the other blocks compared, %0d differ (required 0)",
              compared_singles, u_log.prompt_count(1), u_log.delayed_count(1), differences);
     u_bench.finish("tb_kgl_top_isolation");
-  end
+  endtask
+end
 
-endmodule
+task automatic kgl_top_isolation_body();
+  kgl_top_isolation.run();
+endtask

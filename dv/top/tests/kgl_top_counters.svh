@@ -1,8 +1,6 @@
 // Fault and loss counters of every block against the model, read mid-run and at the end
-module tb_kgl_top_counters;
-  import kgl_top_tb_pkg::*;
-
-  localparam int BLOCKS = 16;
+if (1) begin : kgl_top_counters
+  localparam int BLOCKS = NUM_BLOCKS;
   localparam int ENABLED_MASK = 'h0FFF;
   localparam int SNAPSHOT_MASK = (1 << 0) | (1 << 1) | (1 << 2) | (1 << 4) | (1 << 11);
   localparam int TABLE_MASK = (1 << 8) | (1 << 9) | (1 << 10);
@@ -46,13 +44,16 @@ module tb_kgl_top_counters;
 
   int seed;
   int commit_address;
-  int stuck_limit[BLOCKS] = '{0, 0, 0, 40, 90, 200, 100, 0, 0, 0, 0, 0, 0, 0, 0, 0};
 
-  kgl_top_bench #(
-      .NUM_BLOCKS  (BLOCKS),
-      .SAMPLE_WIDTH(14),
-      .MERGE_DEPTH (128)
-  ) u_bench ();
+  function automatic int stuck_limit(input int block);
+    case (block)
+      3: return 40;
+      4: return 90;
+      5: return 200;
+      6: return 100;
+      default: return 0;
+    endcase
+  endfunction
 
   function automatic bit in_mask(input int mask, input int block);
     return ((mask >> block) & 1) != 0;
@@ -97,7 +98,7 @@ module tb_kgl_top_counters;
     for (int b = 0; b < BLOCKS; b++) begin
       void'(kgl_seq_set_block(b, "snapshot", int'(in_mask(SNAPSHOT_MASK, b))));
       void'(kgl_seq_set_block(b, "bypass", int'(!in_mask(TABLE_MASK, b))));
-      void'(kgl_seq_set_block(b, "stuck_limit", stuck_limit[b]));
+      void'(kgl_seq_set_block(b, "stuck_limit", stuck_limit(b)));
       if (in_mask(INVALID_MASK, b)) begin
         void'(kgl_seq_set_block(b, "double", 1));
         void'(kgl_seq_set_block(b, "inv_tau2", 0));
@@ -238,11 +239,8 @@ module tb_kgl_top_counters;
     report(when);
   endtask
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+  task automatic run();
+    seed = test_seed();
     u_bench.setup(seed, CYCLE_LIMIT);
     commit_address = kgl_seq_global_address("commit");
     u_bench.reset_chip(4);
@@ -294,6 +292,9 @@ module tb_kgl_top_counters;
     require(1 << TAG_ERROR_BLOCK, "tag_errors");
     require_distinct(QUIET_MASK, "stuck_events");
     u_bench.finish("tb_kgl_top_counters");
-  end
+  endtask
+end
 
-endmodule
+task automatic kgl_top_counters_body();
+  kgl_top_counters.run();
+endtask

@@ -1,8 +1,6 @@
 // Target 2: 8 M Poisson singles/s on 16 blocks, accounting exact, then a throttled link
-module tb_kgl_top_target2;
-  import kgl_top_tb_pkg::*;
-
-  localparam int BLOCKS = 16;
+if (1) begin : kgl_top_target2
+  localparam int BLOCKS = NUM_BLOCKS;
   localparam int SETTLE_CYCLES = 4000;
   localparam int CHECK_INSTANTS = 500;
   localparam int WINDOW = 32;
@@ -22,8 +20,6 @@ module tb_kgl_top_target2;
   longint base_loss[BLOCKS];
   longint base_delivered[BLOCKS];
   longint base_list_drops[BLOCKS];
-
-  kgl_top_bench u_bench ();
 
   function automatic longint counter(input int block, input string name);
     return longint'(unsigned'(u_bench.counter_of(block, name)));
@@ -117,14 +113,11 @@ module tb_kgl_top_target2;
     end
   endtask
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+  task automatic run();
+    seed = test_seed();
     if (!$value$plusargs("singles=%d", singles)) begin
       singles = 10_000;
     end
-    void'($urandom(seed));
     u_bench.setup(seed, CYCLE_LIMIT);
     u_bench.reset_chip(4);
     u_bench.wait_release();
@@ -143,6 +136,9 @@ module tb_kgl_top_target2;
     u_bench.check_identity(1'b1);
     u_bench.reconcile_singles(u_bench.all_blocks());
     u_bench.finish("tb_kgl_top_target2");
-  end
+  endtask
+end
 
-endmodule
+task automatic kgl_top_target2_body();
+  kgl_top_target2.run();
+endtask

@@ -1,8 +1,6 @@
 // Snapshots against the model with pile-up inside the CFT delay, then target 3 on a saturated link
-module tb_kgl_top_snapshot;
-  import kgl_top_tb_pkg::*;
-
-  localparam int BLOCKS = 16;
+if (1) begin : kgl_top_snapshot
+  localparam int BLOCKS = NUM_BLOCKS;
   localparam int WEIGHT_SETS = 3;
   localparam int MIXED_SET = 2;
   localparam int SHORT_POST = 3;
@@ -42,19 +40,6 @@ module tb_kgl_top_snapshot;
   int weight[BLOCKS];
   longint delivered[BLOCKS];
   int snapshot_value;
-
-  kgl_top_bench u_bench ();
-
-  kgl_top_stream_log #(
-      .NUM_BLOCKS(BLOCKS)
-  ) u_log (
-      .clk   (u_bench.clk),
-      .rst_n (u_bench.rst_n),
-      .tdata (u_bench.m_axis_tdata),
-      .tvalid(u_bench.m_axis_tvalid),
-      .tready(u_bench.m_axis_tready),
-      .tlast (u_bench.m_axis_tlast)
-  );
 
   function automatic int block_register(input int block, input int offset);
     return BLOCK_BASE + BLOCK_SPAN * block + offset;
@@ -277,14 +262,11 @@ module tb_kgl_top_snapshot;
              set, worst * 100.0, SHARE_TOLERANCE * 100.0, u_bench.packets[PACKET_PROMPT]);
   endtask
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
+  task automatic run();
+    seed = test_seed();
     if (!$value$plusargs("snapshots=%d", required)) begin
       required = 1000;
     end
-    void'($urandom(seed));
     u_bench.setup(seed, CYCLE_LIMIT);
     u_bench.reset_chip(4);
     u_bench.wait_release();
@@ -300,6 +282,9 @@ module tb_kgl_top_snapshot;
       end
     end
     u_bench.finish("tb_kgl_top_snapshot");
-  end
+  endtask
+end
 
-endmodule
+task automatic kgl_top_snapshot_body();
+  kgl_top_snapshot.run();
+endtask

@@ -1,7 +1,5 @@
 // Sync in every state, equal times from two blocks, and the time base wrapping inside windows
-module tb_kgl_top_time;
-  import kgl_top_tb_pkg::*;
-
+if (1) begin : kgl_top_time
   localparam int EQUAL_A = 2;
   localparam int EQUAL_B = 9;
   localparam int SETTLE_CYCLES = 4000;
@@ -16,19 +14,14 @@ module tb_kgl_top_time;
   int time_high;
   int ignored;
 
-  kgl_top_bench u_bench ();
-
   task automatic read_time();
     u_bench.read_register(kgl_seq_global_address("time_lo"), time_low);
     u_bench.read_register(kgl_seq_global_address("time_hi"), time_high);
     $display("time base %04h_%08h", time_high, time_low);
   endtask
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+  task automatic run();
+    seed = test_seed();
 
     // Skewed lanes, so blocks see their channel-0 samples in different cycles
     for (int b = 0; b < 16; b++) begin
@@ -89,6 +82,9 @@ module tb_kgl_top_time;
       u_bench.error($sformatf("SYNCS_IGNORED %0d, expected 2", ignored));
     end
     u_bench.finish("tb_kgl_top_time");
-  end
+  endtask
+end
 
-endmodule
+task automatic kgl_top_time_body();
+  kgl_top_time.run();
+endtask

@@ -1,7 +1,5 @@
 // Reset values, register errors, accesses at the end of reset and reset in mid-traffic
-module tb_kgl_top_reset;
-  import kgl_top_tb_pkg::*;
-
+if (1) begin : kgl_top_reset
   localparam int RESET_CYCLES = 7;
   localparam int OVERRANGE_CODE = 0;
   localparam int EDGE_CYCLES = 2;
@@ -19,8 +17,6 @@ module tb_kgl_top_reset;
   int model_error;
   int model_data;
 
-  kgl_top_bench u_bench ();
-
   function automatic void check_first_cycle(input int expected);
     if (u_bench.first_cycle_accesses != expected) begin
       u_bench.error($sformatf("%0d accesses started in the first cycle after reset, expected %0d",
@@ -28,11 +24,8 @@ module tb_kgl_top_reset;
     end
   endfunction
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+  task automatic run();
+    seed = test_seed();
     u_bench.setup(seed, CYCLE_LIMIT);
 
     // Access and overrange samples in the first cycle after reset
@@ -104,6 +97,9 @@ module tb_kgl_top_reset;
     u_bench.drain_and_check();
     u_bench.reconcile_singles(u_bench.all_blocks());
     u_bench.finish("tb_kgl_top_reset");
-  end
+  endtask
+end
 
-endmodule
+task automatic kgl_top_reset_body();
+  kgl_top_reset.run();
+endtask

@@ -1,8 +1,6 @@
 // A block committed with its singles in flight, the others unchanged; pairs across the time base wrap
-module tb_kgl_top_reconfig;
-  import kgl_top_tb_pkg::*;
-
-  localparam int BLOCKS = 32;
+if (1) begin : kgl_top_reconfig
+  localparam int BLOCKS = NUM_BLOCKS;
   localparam int CHANGED = 5;
   localparam int RUNS = 2;
   localparam int SETTLE_CYCLES = 6000;
@@ -32,23 +30,6 @@ module tb_kgl_top_reconfig;
   int prompts_across;
   int delayed_across;
   longint compared_singles;
-
-  kgl_top_bench #(
-      .NUM_BLOCKS  (BLOCKS),
-      .SAMPLE_WIDTH(12),
-      .MERGE_DEPTH (64)
-  ) u_bench ();
-
-  kgl_top_stream_log #(
-      .NUM_BLOCKS(BLOCKS)
-  ) u_log (
-      .clk   (u_bench.clk),
-      .rst_n (u_bench.rst_n),
-      .tdata (u_bench.m_axis_tdata),
-      .tvalid(u_bench.m_axis_tvalid),
-      .tready(u_bench.m_axis_tready),
-      .tlast (u_bench.m_axis_tlast)
-  );
 
   // Eight pairs one instant apart on blocks 0 to 15 straddle the count wrap
   // whatever the latency from pulse to time stamp. Eight more on blocks 16 to
@@ -102,11 +83,8 @@ module tb_kgl_top_reconfig;
     end
   endtask
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
+  task automatic run();
+    seed = test_seed();
     u_log.excluded_blocks = 1 << CHANGED;
     u_bench.setup(seed, CYCLE_LIMIT);
     commit_address = kgl_seq_global_address("commit");
@@ -178,6 +156,9 @@ module tb_kgl_top_reconfig;
     $display("reconfiguration: %0d singles, %0d prompt and %0d delayed records of the other blocks compared, %0d streams differ",
              compared_singles, u_log.prompt_count(1), u_log.delayed_count(1), differences);
     u_bench.finish("tb_kgl_top_reconfig");
-  end
+  endtask
+end
 
-endmodule
+task automatic kgl_top_reconfig_body();
+  kgl_top_reconfig.run();
+endtask
