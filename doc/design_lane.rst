@@ -220,26 +220,48 @@ a + Heff on. Either way the drain covers 32 instants (D to D + 31), and
 reaches the port. That instant is the first one after the clear and starts the
 settle with the new configuration.
 
-A disabled or unlocked lane has no block steps, so it takes the commit in any
-cycle and drains by the time base. It counts 32 time base steps, starting
-with the first one after the acknowledge cycle, and pulses
-``lane_ctrl_apply`` in the cycle after the last one. With the controller this
-is the rule of the specification: the commit is offered from the cycle after
-the starting step, the lane takes it at once, and the apply comes 128 cycles
-after that step. ``ctrl_lane_time_step`` is high in the cycle in which the
-count takes a new value, one cycle after the step itself, so the lane predicts
-each step from the phase of the previous strobe. An accepted sync restarts the
-phase, and the drain counts it as a step only when it lands in phase 3, where
-the lane had predicted one anyway. After this apply the clear meets the sample
-that was on the port in the apply cycle. A lane enabled by the commit
-therefore locks on the first valid tag-0 sample from the apply cycle on, and
-the controller must show the new settings in the cycle after the apply, when
-that sample is at stage 1. The state shows such a drain from 19 cycles after
-its first step, when a marker sent then would reach the block stage, so it
-lines up with the states of the instants around it. If the lane had locked
-again by that first step (a relock after a tag error was already on its way),
-the commit instead waits for the end of settle and drains like one taken in
-idle.
+Which of the two ways a commit takes is decided on the lock at the start
+step, and the block stage cannot tell that, because it runs 19 cycles behind
+the port. ``ctrl_lane_time_step`` is high in the cycle in which the count
+takes a new value, one cycle after the step itself, so the lane predicts each
+step from the phase of the previous strobe. The lock after the port cycle of
+a step shows on ``ingress_hitdet_locked`` two cycles later, and that is also
+the first cycle in which the controller offers a commit started at the step.
+The lane looks at the commit in that cycle:
+
+* A lane that is disabled or unlocked takes it at once and drains by the time
+  base, unless a drain is still running (a drain by the time base, or a drain
+  by instants before its apply).
+* A locked lane leaves the decision to the block step of instant n - 5, as
+  above. A lane that locked again within the last 31 cycles can still show
+  instants from before that clear at the block stage, so it refuses the
+  commit, which stays pending. It would refuse it anyway a few instants
+  later, because a relock keeps the block in settle for at least 9 instants.
+
+For example, with the start step in cycle S, a relock on a tag-0 sample in
+cycle S - 1 or earlier leaves the commit pending until the block is idle
+again, and a relock in cycle S or later finds the commit already taken and
+becomes part of its drain.
+
+A drain by the time base counts 32 time base steps, starting with the first
+one after the start step, and pulses ``lane_ctrl_apply`` in the cycle after
+the last one, so the apply comes 128 cycles after the start step. An accepted
+sync restarts the phase, and the drain counts it as a step only when it lands
+in phase 3, where the lane had predicted one anyway. After this apply the
+clear meets the sample that was on the port in the apply cycle. A lane
+enabled by the commit therefore locks on the first valid tag-0 sample from
+the apply cycle on, and the controller must show the new settings in the
+cycle after the apply, when that sample is at stage 1. The state shows such a
+drain from 19 cycles after its first step, when a marker sent then would
+reach the block stage, so it lines up with the states of the instants around
+it.
+
+A lane that locks again inside a drain by the time base stays in that drain,
+and its instants are drain instants (an arrival among them is a drain loss).
+The step counter and the dead time strobes of the drain go on as before. A
+relock in the very cycle of the start step brings its first instant to the
+block stage in the cycle before the drain shows, and ``show_now`` holds that
+instant in the drain rather than letting it start a settle.
 
 A tag error that meets a taken commit before its drain has begun also turns it
 into a drain by time base steps. That covers a commit still waiting for its
@@ -302,6 +324,13 @@ them as follows.
 * The instant of the first baseline update is the last instant of settle, and
   the block is idle from the next instant.
 * A rejected pile-up hit that also has no time counts once, in ``PILEUP``.
+* A lane that locks again on a tag-0 sample in the cycle of the start step is
+  unlocked at that step. Its relock is part of the drain by the time base.
+* A lane that is locked at the start step but was cleared by a relock after
+  instant n - 5 refuses the commit, since that instant is not one of its own.
+* In a drain by the time base, dead time counts each of the 32 steps while
+  the run bit is set, locked or not, and a lock lost again inside it keeps
+  the apply at the 32nd step.
 
 Status and events
 ^^^^^^^^^^^^^^^^^
@@ -376,9 +405,10 @@ strobed one cycle after the block step, no-time drops and reject recounts with
 the hit record, tag errors from the sequencer and overrange and stuck events
 from the ingress. The run bit of an instant is the one it carries, so an
 arrival or a dead instant counts when ``ctrl_lane_run`` was set as its
-channel 3 arrived. Dead time steps of an unlocked drain are strobed two cycles
-after the step. The steps a drain started by a tag error has already missed are
-strobed in the following free cycles, and so are the steps between a lost
+channel 3 arrived. Dead time steps of a drain by the time base, and of a drain
+by instants while the lane is unlocked, are strobed two cycles after the step.
+The steps a drain started by a tag error has already missed are strobed in
+the following free cycles, and so are the steps between a lost
 lock and the block step that starts a drain by instants, and a step that
 meets an instant. Every one of these steps counts by the run bit of its own
 step cycle. For the missed steps we keep that bit in a seven-step history

@@ -1,17 +1,18 @@
 // Checker binds for the lane
 
 bind kgl_lane kgl_lane_chk u_kgl_lane_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .ctrl_lane_time_count(ctrl_lane_time_count),
-    .ctrl_lane_time_step (ctrl_lane_time_step),
-    .lane_build_hit_valid(lane_build_hit_valid),
-    .lane_build_hit      (lane_build_hit),
-    .lane_ctrl_state     (lane_ctrl_state),
-    .lane_ctrl_events    (lane_ctrl_events),
-    .lane_ctrl_commit_ack(lane_ctrl_commit_ack),
-    .lane_ctrl_apply     (lane_ctrl_apply),
-    .lane_ctrl_idle      (lane_ctrl_idle)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .ctrl_lane_time_count (ctrl_lane_time_count),
+    .ctrl_lane_time_step  (ctrl_lane_time_step),
+    .lane_build_hit_valid (lane_build_hit_valid),
+    .lane_build_hit       (lane_build_hit),
+    .lane_ctrl_state      (lane_ctrl_state),
+    .lane_ctrl_events     (lane_ctrl_events),
+    .lane_ctrl_commit_ack (lane_ctrl_commit_ack),
+    .lane_ctrl_apply      (lane_ctrl_apply),
+    .lane_ctrl_idle       (lane_ctrl_idle),
+    .ingress_hitdet_locked(ingress_hitdet_locked)
 );
 
 bind kgl_hitdet kgl_hitdet_chk u_kgl_hitdet_chk (

@@ -12,17 +12,32 @@ module kgl_lane_chk
     input kgl_lane_events_t lane_ctrl_events,
     input logic lane_ctrl_commit_ack,
     input logic lane_ctrl_apply,
-    input logic lane_ctrl_idle
+    input logic lane_ctrl_idle,
+    input logic ingress_hitdet_locked
 );
 
   kgl_time_t last_time_q;
   logic last_valid_q;
   kgl_count_t count_q;
   logic count_valid_q;
+  logic locked_q;
+  logic taken_q;
 
   always_ff @(posedge clk) begin
     count_q <= ctrl_lane_time_count;
     count_valid_q <= rst_n;
+  end
+
+  // Lock one cycle back, and a taken commit until its apply
+  always_ff @(posedge clk) begin
+    locked_q <= ingress_hitdet_locked;
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+    end else if (lane_ctrl_commit_ack) begin
+      taken_q <= 1'b1;
+    end else if (lane_ctrl_apply) begin
+      taken_q <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -81,10 +96,15 @@ module kgl_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_ctrl_apply |-> lane_ctrl_state == BLOCK_DRAIN);
 
-  // A commit is never taken in drain or settle
+  // A locked lane never takes a commit in drain or settle. A lane that was
+  // unlocked at the start step takes it whatever the state shows, because the
+  // state follows the port 19 cycles late and can still show the settle or
+  // the drain before the lock was lost.
   a_ack_outside_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_ctrl_commit_ack |-> !(lane_ctrl_state inside {BLOCK_DRAIN, BLOCK_SETTLE}));
+      lane_ctrl_commit_ack && locked_q |-> !(lane_ctrl_state inside {BLOCK_DRAIN, BLOCK_SETTLE}));
+  a_ack_after_apply :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_ctrl_commit_ack |-> !taken_q);
 
   // A hit opens only where an arrival is counted
   a_open_is_arrival :

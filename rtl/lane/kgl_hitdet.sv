@@ -68,6 +68,7 @@ module kgl_hitdet
   localparam int unsigned SHOW_W = 5;
   localparam int unsigned OWED_W = TICK_SINCE_W + 1;
   localparam int unsigned RUN_HISTORY = (1 << TICK_SINCE_W) - 1;
+  localparam int unsigned HELD_W = 5;
 
   // A drain taken without a lock shows on the state when a marker sent at
   // its first time base step would reach the block stage
@@ -148,9 +149,18 @@ module kgl_hitdet
   logic [RUN_HISTORY-1:0] run_ticks_mask;
   logic [TICK_SINCE_W-1:0] start_run_ticks;
 
+  // Lock at the start step
+  logic start_check;
+  logic start_steady_q;
+  logic start_steady;
+  logic start_drain_free;
+  logic [HELD_W-1:0] lock_held_q;
+
   logic step;
   logic marker;
   logic fresh;
+  logic show_now;
+  kgl_block_state_e state_block;
   logic settle_entry;
   kgl_block_state_e state_settle;
   logic decide;
@@ -169,14 +179,12 @@ module kgl_hitdet
   logic dead_unlocked;
   logic lost_tick;
   logic [TICK_SINCE_W-1:0] lost_ticks_q;
-  logic [1:0] lock_check_q;
   logic [OWED_W-1:0] dead_owed_q;
   logic [OWED_W-1:0] owed_add;
   logic owed_take;
   logic dead_emit;
   logic accept_step;
   logic accept_unlocked;
-  logic lock_found;
   logic last_busy;
   logic abandon;
   logic abandon_leaving;
@@ -363,16 +371,49 @@ module kgl_hitdet
     end
   end
 
+  // Lock at the start step. The lock after the port cycle of a predicted step
+  // shows here two cycles later, the first cycle in which a commit started at
+  // that step is offered. The block stage runs 19 cycles behind the port, so a
+  // lane that locked again within the last 31 cycles can still show instants
+  // from before that clear there. We let it refuse the commit, which changes
+  // nothing later on, because a relock keeps the block in settle for at least
+  // 9 instants.
+  assign start_check = tick_past_q[1];
+  assign start_steady = start_check ? (ingress_hitdet_locked && (lock_held_q == '1)) :
+      start_steady_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_held_q <= '0;
+      start_steady_q <= 1'b0;
+    end else begin
+      if (!ingress_hitdet_locked) begin
+        lock_held_q <= '0;
+      end else if (lock_held_q != '1) begin
+        lock_held_q <= lock_held_q + 1'b1;
+      end
+      if (start_check) begin
+        start_steady_q <= start_steady;
+      end
+    end
+  end
+
   // Block step
   assign step = block_s18.kind == TOKEN_SAMPLE;
   assign marker = (block_s18.kind == TOKEN_ERROR) || (block_s18.kind == TOKEN_UNLOCK) ||
       (block_s18.kind == TOKEN_DISABLE);
   assign fresh = block_s18.age == '0;
 
+  // A drain by the time base shows from the cycle after show_now. A relock in
+  // the start step cycle brings its first instant here in exactly that cycle,
+  // and the instant belongs to the drain, not to a settle.
+  assign show_now = show_q == SHOW_W'(1);
+  assign state_block = show_now ? BLOCK_DRAIN : state_q;
+
   // A fresh instant ends a drain only when it is the one the apply started
-  assign settle_entry = step && fresh && (state_q != BLOCK_DISABLED) &&
-      ((state_q != BLOCK_DRAIN) || (apply_done_q && (block_s18.epoch == lane_epoch)));
-  assign state_settle = settle_entry ? BLOCK_SETTLE : state_q;
+  assign settle_entry = step && fresh && (state_block != BLOCK_DISABLED) &&
+      ((state_block != BLOCK_DRAIN) || (apply_done_q && (block_s18.epoch == lane_epoch)));
+  assign state_settle = settle_entry ? BLOCK_SETTLE : state_block;
 
   // The commit is decided at the instant the controller took it in, and an
   // idle block drains from that instant on
@@ -403,7 +444,7 @@ module kgl_hitdet
       (state_now == BLOCK_SETTLE) || ((state_now == BLOCK_DRAIN) && !timed_now));
   assign dead_unlocked = tick_past_q[1] && run_past_q[1] && !ingress_hitdet_locked &&
       (state_q == BLOCK_DRAIN) && !drain_timed_q && !apply_done_q;
-  assign dead_tick = (dead_tick_q[1] && !lock_found) || dead_unlocked;
+  assign dead_tick = dead_tick_q[1] || dead_unlocked;
 
   // Steps of the run after a lost lock that come before the block step of the
   // instant that starts the drain. They are owed when that drain starts.
@@ -420,13 +461,16 @@ module kgl_hitdet
       OWED_W'(lost_ticks_q) + OWED_W'(lost_tick) : '0);
   assign owed_take = !dead_step && !dead_tick && (dead_owed_q != '0);
 
-  // Commit handshake
-  assign accept_step = step && ctrl_lane_commit && (commit_q == COMMIT_NONE) &&
+  // Commit handshake. A lane locked at the start step decides at a block
+  // step. Any other lane takes the commit in the first cycle it is offered,
+  // unless a drain was still running at the start step (an apply in the
+  // cycle of the check came after it).
+  assign start_drain_free = !timed_q && !show_armed_q && (show_q == '0) &&
+      ((state_q != BLOCK_DRAIN) || (apply_done_q && !apply_q));
+  assign accept_step = step && ctrl_lane_commit && (commit_q == COMMIT_NONE) && start_steady &&
       ((state_now == BLOCK_IDLE) || (state_now == BLOCK_BUSY));
-  assign accept_unlocked = !step && !marker && ctrl_lane_commit && (commit_q == COMMIT_NONE) &&
-      !timed_q && !show_armed_q && (show_q == '0) &&
-      ((state_q == BLOCK_DISABLED) || (state_q == BLOCK_UNLOCKED));
-  assign lock_found = lock_check_q[1] && ingress_hitdet_locked;
+  assign accept_unlocked = start_check && ctrl_lane_commit && (commit_q == COMMIT_NONE) &&
+      !ingress_hitdet_locked && start_drain_free;
   assign last_busy = step && (state_now == BLOCK_BUSY) && (busy_left_q == LENGTH_W'(1));
   assign drain_after_hit = (commit_q == COMMIT_HIT) || (decide && (state_settle == BLOCK_BUSY));
   assign abandon = (block_s18.kind == TOKEN_ERROR) && (state_q == BLOCK_BUSY);
@@ -470,7 +514,6 @@ module kgl_hitdet
       show_q <= '0;
       ack_ticks_q <= '0;
       dead_tick_q <= '0;
-      lock_check_q <= '0;
       dead_owed_q <= '0;
       lost_ticks_q <= '0;
       apply_q <= 1'b0;
@@ -508,24 +551,15 @@ module kgl_hitdet
         ack_ticks_q <= ack_ticks_q + 1'b1;
       end
 
-      // A drain taken without a lock shows from its first time base step on.
-      // The lock state after that step is seen two cycles later, and if the
-      // lane had locked by then after all, the commit waits for idle instead.
-      lock_check_q <= {lock_check_q[0], timed_tick && show_armed_q};
+      // A drain taken without a lock shows from its first time base step on
       if (timed_tick && show_armed_q) begin
         show_armed_q <= 1'b0;
         show_q <= DRAIN_SHOW_DELAY;
       end else if (show_q != '0) begin
         show_q <= show_q - 1'b1;
       end
-      if (show_q == SHOW_W'(1)) begin
+      if (show_now) begin
         state_q <= BLOCK_DRAIN;
-      end
-      if (lock_found) begin
-        show_q <= '0;
-        timed_q <= 1'b0;
-        commit_q <= COMMIT_WAIT;
-        commit_wait_q <= '0;
       end
 
       // Dead time
@@ -548,7 +582,7 @@ module kgl_hitdet
       if (marker) begin
         unique case (block_s18.kind)
           TOKEN_ERROR: begin
-            if ((state_q != BLOCK_DRAIN) || apply_done_q) begin
+            if ((state_block != BLOCK_DRAIN) || apply_done_q) begin
               state_q <= BLOCK_UNLOCKED;
               apply_done_q <= 1'b0;
             end
