@@ -309,6 +309,10 @@ struct kgl_block {
     int drain_count;
     int drain_hold;
     int drain_left;
+    int drain_timed;
+    int drain_steps;
+    int drain_run_steps;
+    int drain_dead;
 
     /* baseline windows */
     int window_position;

@@ -787,12 +787,8 @@ static void time_base_instant(struct kgl_model *model)
         for (b = 0; b < model->num_blocks; b++)
             model->block[b].boundary = 1;
     }
-    for (b = 0; b < model->num_blocks; b++) {
-        const struct kgl_block *block = &model->block[b];
-
-        if (!(block->active.enable && block->locked))
-            kgl_lane_tick(model, b);
-    }
+    for (b = 0; b < model->num_blocks; b++)
+        kgl_lane_tick(model, b);
     kgl_back_instant(model);
 }
 

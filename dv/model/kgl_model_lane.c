@@ -372,6 +372,17 @@ static void start_drain(struct kgl_block *block)
 {
     block->mode = KGL_MODE_DRAIN;
     block->drain_count = 0;
+    block->drain_timed = 0;
+    block->drain_steps = 0;
+    block->drain_run_steps = 0;
+    block->drain_dead = 0;
+}
+
+/* A drain by the time base lasts its 32 steps whatever the lock does */
+static void start_timed_drain(struct kgl_block *block)
+{
+    start_drain(block);
+    block->drain_timed = 1;
 }
 
 /* A time base step starts a pending commit at a frame boundary, or at every
@@ -567,8 +578,11 @@ static void lane_instant(struct kgl_model *model, int b)
     update = baseline_step(block, quiet);
     finish_snapshots(model, b);
 
-    if (model->global.run && state != KGL_MODE_IDLE)
+    if (model->global.run && state != KGL_MODE_IDLE) {
         block->counter[KGL_COUNT_DEAD_TIME]++;
+        if (state == KGL_MODE_DRAIN)
+            block->drain_dead++;
+    }
 
     /* transitions at the end of the instant */
     if (block->mode == KGL_MODE_FILL && n + 1 >= (uint64_t)block->fill)
@@ -600,7 +614,7 @@ static void step_start(struct kgl_model *model, int b)
     } else if (block->mode == KGL_MODE_IDLE) {
         block->pending = 0;
         block->commit_taken = 1;
-        start_drain(block);
+        start_timed_drain(block);
     }
 }
 
@@ -654,11 +668,20 @@ static void lose_lock(struct kgl_model *model, int b)
         block->pending = 0;
         block->commit_taken = 1;
         block->drain_after_hit = 0;
-        start_drain(block);
+        start_timed_drain(block);
         block->drain_hold = hold;
     } else if (block->mode == KGL_MODE_BUSY && block->drain_after_hit) {
         block->drain_after_hit = 0;
-        start_drain(block);
+        start_timed_drain(block);
+    } else if (block->mode == KGL_MODE_DRAIN && block->drain_timed) {
+        /* A drain by the time base that locked again keeps its steps. Every
+         * step so far counts as dead time, including one inside the instant
+         * this sample broke, and the apply stays at the 32nd step. */
+        if (block->drain_run_steps > block->drain_dead)
+            block->counter[KGL_COUNT_DEAD_TIME] +=
+                (uint32_t)(block->drain_run_steps - block->drain_dead);
+        block->drain_dead = block->drain_run_steps;
+        block->drain_count = block->drain_steps;
     } else if (block->mode == KGL_MODE_DRAIN) {
         /* A drain by instants keeps its apply in cycle t0(D) + 126. This sample
          * was due in slot expected_tag of instant D + drain_count. */
@@ -715,13 +738,21 @@ void kgl_lane_cycle(struct kgl_model *model, int b)
         block->start_delay--;
 }
 
-/* Time base step of a block whose lane is disabled or not locked. A sync
- * accepted in phase 0, 1 or 2 also comes here but is no step. */
+/* Time base step of a block. Only a drain by the time base counts it while
+ * the lane is locked. A sync accepted in phase 0, 1 or 2 also comes here but
+ * is no step. */
 void kgl_lane_tick(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
 
     if (block->mode != KGL_MODE_DRAIN || block->phase_seen != 3 || block->drain_hold > 0)
+        return;
+    if (block->drain_timed) {
+        block->drain_steps++;
+        if (model->global.run)
+            block->drain_run_steps++;
+    }
+    if (block->active.enable && block->locked)
         return;
 
     /* only steps up to t0(D) + 124 count in a drain by instants that lost its lock */
@@ -730,7 +761,9 @@ void kgl_lane_tick(struct kgl_model *model, int b)
             block->counter[KGL_COUNT_DEAD_TIME]++;
         return;
     }
-    if (model->global.run)
+    if (model->global.run) {
         block->counter[KGL_COUNT_DEAD_TIME]++;
+        block->drain_dead++;
+    }
     drain_step(model, b);
 }

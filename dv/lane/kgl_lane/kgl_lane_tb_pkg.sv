@@ -943,8 +943,9 @@ package kgl_lane_tb_pkg;
         end
 
         // A drain by instants that loses its lock shows unlocked once its clear
-        // meets channel 0 of instant D + 32, or at once from D + 27 on
-        if (previous_model_state == int'(BLOCK_DRAIN) && model_trace.size() > 0 &&
+        // meets channel 0 of instant D + 32, or at once from D + 27 on. A drain
+        // by the time base that locked again keeps its apply step.
+        if (!timed_drain && previous_model_state == int'(BLOCK_DRAIN) && model_trace.size() > 0 &&
             model_trace[$].state == int'(BLOCK_DRAIN)) begin
           drain_first = cycle - model_expected_tag - INSTANT_CYCLES * model_trace[$].instants;
           if (cycle >= drain_first + SHOW_LATE_LOSS * INSTANT_CYCLES) drain_clear_cycle = cycle;
