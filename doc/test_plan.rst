@@ -318,9 +318,13 @@ change, and the lane must show it in exactly that cycle.
    * - ``kgl_lane_relock_start``
      - 1
      - A commit written while the lane is unlocked, with the lane locking
-       again shortly before or after the start step. It fails (known issue)
-       because the lane decides on its block-stage state, which lags the
-       port, rather than on the lock at the start step.
+       again one instant before, at or after the start step, and to the
+       cycle 4, 2 and 1 cycles before, in and 1, 2 and 4 cycles after it, at
+       lane skews 0 to 3. A lane unlocked at the start step that locks one
+       step later and loses the lock again in drain instant 8, in every slot,
+       back inside the drain or after the apply. A lock lost and regained in
+       the 16 cycles before the start step, and a lock lost 6 cycles before
+       it while idle and while in settle.
 
 These directed cases cover the arrival rule, the hit flags and pile-up:
 

@@ -64,6 +64,16 @@ module tb_kgl_lane #(
   localparam int APPLY_PULSES = 4;
   localparam int APPLY_PULSE_INSTANTS[APPLY_PULSES] = '{28, 30, 31, 32};
 
+  // Relock cycles around the start step, and the lock edges of the start rule
+  localparam int START_EDGES = 7;
+  localparam int START_EDGE_OFFSETS[START_EDGES] = '{-4, -2, -1, 0, 1, 2, 4};
+  localparam int LOSS_INSTANTS = 8;
+  localparam int BACK_INSTANTS = 16;
+  localparam int GLITCH_CYCLES = 12;
+  localparam int GLITCH_RELOCK = 8;
+  localparam int SETTLE_LOCK_CYCLES = 40;
+  localparam int LATE_LOSS_CYCLES = 6;
+
   // Pulse pair sizes, first and second: 1:1, 4:1 and 1:4
   localparam real PAIR_FIRST[RATIOS] = '{SMALL, 0.4, 0.1};
   localparam real PAIR_SECOND[RATIOS] = '{SMALL, 0.1, 0.4};
@@ -835,40 +845,153 @@ module tb_kgl_lane #(
     env.expect_model("snapshots compared", env.snap_compared, SNAPSHOT_PULSES);
   endtask
 
-  // A commit written while the lane is unlocked after a tag error, with the
-  // lane locking again one instant before the start step, at the first tag 0
-  // from the start step on, or one instant after that
+  // A fault case at one lane skew, started with the first of two settings
+  // that differ in their windows
 
-  task automatic case_relock_at_start(int skew);
-    string options[$];
-    lane_settings settings[2];
-    int first;
-    int round = 0;
-    options = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
-    env.begin_case($sformatf("relock_at_start_%0d", skew), SEED_FAULTS, "iso_sweep", options);
+  task automatic begin_skew_case(string name, int skew, output lane_settings settings[2]);
+    string options[$] = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
+    env.begin_case($sformatf("%s_%0d", name, skew), SEED_FAULTS, "iso_sweep", options);
     env.lock_gap = 1'b0;
     settings[0]  = env.base_settings();
     settings[0].baseline(0);
     settings[1] = settings[0].copy();
     settings[1].windows(24, 8, 8, 2);
     env.start(settings[0]);
+  endtask
+
+  // A tag error, valid low for the longest hold-off after it, and the start
+  // step of a commit written in the next step cycle, which is a step cycle
+
+  task automatic unlock_before_start(output int start);
+    env.run_instants(PAIR_RESOLUTION);
+    env.tag_faults.push_back('{cycle: env.stimulus_cycle + 1, wrong_tag: 1'b0,
+                             quiet_cycles: HOLDOFF_MAX * INSTANT_CYCLES});
+    env.run_instants(PAIR_RESOLUTION);
+    while (env.phase != INSTANT_CYCLES - 1) env.step();
+    start = env.stimulus_cycle + INSTANT_CYCLES;
+  endtask
+
+  // A commit to a lane unlocked that way, which locks again on the tag 0 at
+  // the start step, or at the first channel 0 from it on, plus the offset
+
+  task automatic relock_round(lane_settings settings, int offset, bit from_first);
+    int start;
+    unlock_before_start(start);
+    env.quiet_until = (from_first ? env.deciding_cycle(start) : start) + offset;
+    env.commit(settings);
+    env.wait_idle();
+  endtask
+
+  task automatic end_skew_case(int tag_errors);
+    env.finish_case();
+    env.lock_gap = 1'b1;
+    env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS), tag_errors);
+  endtask
+
+  // A commit written while the lane is unlocked after a tag error, with the
+  // lane locking again one instant before the start step, at the first tag 0
+  // from the start step on, or one instant after that
+
+  task automatic case_relock_at_start(int skew);
+    lane_settings settings[2];
+    int round = 0;
+    begin_skew_case("relock_at_start", skew, settings);
     for (int offset = -1; offset <= 1; offset++) begin
       round++;
-      env.run_instants(PAIR_RESOLUTION);
-      env.tag_faults.push_back('{cycle: env.stimulus_cycle + 1, wrong_tag: 1'b0,
-                               quiet_cycles: HOLDOFF_MAX * INSTANT_CYCLES});
-      env.run_instants(PAIR_RESOLUTION);
+      relock_round(settings[round%2], offset * INSTANT_CYCLES, 1'b1);
+    end
+    end_skew_case(round);
+  endtask
 
-      // the write completes in a step cycle, so the commit starts at the next step
+  // A relock in the cycle of the start step, or 1, 2 or 4 cycles before or
+  // after it. Only the offsets that fall on a channel-0 sample of this skew run.
+
+  task automatic case_relock_edges(int skew);
+    lane_settings settings[2];
+    int offsets[$];
+    int round = 0;
+    begin_skew_case("relock_edges", skew, settings);
+    while (env.phase != INSTANT_CYCLES - 1) env.step();
+    foreach (START_EDGE_OFFSETS[index]) begin
+      if (env.cycle_offset(env.stimulus_cycle + START_EDGE_OFFSETS[index] - skew) == 0) begin
+        offsets.push_back(START_EDGE_OFFSETS[index]);
+      end
+    end
+    foreach (offsets[index]) begin
+      round++;
+      relock_round(settings[round%2], offsets[index], 1'b0);
+    end
+    end_skew_case(round);
+  endtask
+
+  // A lane unlocked at the start step locks again one step later, then loses
+  // the lock in drain instant 8, in every slot, and comes back inside the
+  // drain or after the apply
+
+  task automatic case_relock_lost_in_drain(int skew);
+    lane_settings settings[2];
+    int start;
+    int relock;
+    int fault;
+    int back;
+    int round = 0;
+    begin_skew_case("relock_lost_in_drain", skew, settings);
+    for (int after_apply = 0; after_apply < 2; after_apply++) begin
+      for (int slot = 0; slot < CHANNELS; slot++) begin
+        round++;
+        unlock_before_start(start);
+        relock = env.deciding_cycle(start + INSTANT_CYCLES);
+        env.quiet_until = relock;
+        fault = relock + LOSS_INSTANTS * INSTANT_CYCLES + slot;
+        back = (after_apply != 0) ? start + (DRAIN_INSTANTS + 2) * INSTANT_CYCLES :
+            relock + BACK_INSTANTS * INSTANT_CYCLES;
+        env.commit(settings[round%2]);
+        env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'(slot % 2),
+                                 quiet_cycles: back - fault - 1});
+        env.wait_idle();
+      end
+    end
+    end_skew_case(2 * round);
+  endtask
+
+  // The lock changes in the cycles before the start step, while the block
+  // stage still shows older instants: lost and regained (the lane is locked
+  // at the step but its instants before the relock refuse the commit), lost
+  // in settle, and lost while idle (the lane is unlocked at the step)
+
+  task automatic case_start_lock_loss(int skew);
+    lane_settings settings[2];
+    int start;
+    int round = 0;
+    begin_skew_case("start_lock_loss", skew, settings);
+    for (int slot = 0; slot < CHANNELS; slot++) begin
+      round++;
+      env.run_instants(PAIR_RESOLUTION);
       while (env.phase != INSTANT_CYCLES - 1) env.step();
-      first = env.deciding_cycle(env.stimulus_cycle + INSTANT_CYCLES);
-      env.quiet_until = first + offset * INSTANT_CYCLES;
+      start = env.stimulus_cycle + INSTANT_CYCLES + SETTLE_LOCK_CYCLES;
+      env.tag_faults.push_back('{cycle: start - GLITCH_CYCLES - slot, wrong_tag: 1'b0,
+                               quiet_cycles: GLITCH_CYCLES + slot - GLITCH_RELOCK - 1});
+      env.run_cycles(SETTLE_LOCK_CYCLES);
       env.commit(settings[round%2]);
       env.wait_idle();
     end
-    env.finish_case();
-    env.lock_gap = 1'b1;
-    env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS), round);
+    for (int settle = 0; settle < 2; settle++) begin
+      round++;
+      if (settle != 0) begin
+        env.tag_faults.push_back('{cycle: env.stimulus_cycle + 1, wrong_tag: 1'b0,
+                                 quiet_cycles: HOLDOFF_MAX * INSTANT_CYCLES});
+      end
+      env.run_instants(PAIR_RESOLUTION);
+      while (env.phase != INSTANT_CYCLES - 1) env.step();
+      start = env.stimulus_cycle + INSTANT_CYCLES + SETTLE_LOCK_CYCLES;
+      if (settle != 0) env.quiet_until = start - SETTLE_LOCK_CYCLES;
+      env.tag_faults.push_back('{cycle: start - LATE_LOSS_CYCLES, wrong_tag: 1'b1,
+                               quiet_cycles: LATE_LOSS_CYCLES + BACK_INSTANTS * INSTANT_CYCLES});
+      env.run_cycles(SETTLE_LOCK_CYCLES);
+      env.commit(settings[round%2]);
+      env.wait_idle();
+    end
+    end_skew_case(round + 1);
   endtask
 
   // Pulses in the last drain instants and the first one after the apply, whose
@@ -1266,7 +1389,12 @@ module tb_kgl_lane #(
       end
       "sync_commit": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_sync_commit(skew);
       "relock_at_start": begin
-        for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_at_start(skew);
+        for (int skew = 0; skew < INSTANT_CYCLES; skew++) begin
+          case_relock_at_start(skew);
+          case_relock_edges(skew);
+          case_relock_lost_in_drain(skew);
+          case_start_lock_loss(skew);
+        end
       end
       "edges": begin
         for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_timed_drain(skew);

@@ -122,13 +122,6 @@ names an earlier commit.
 Each line is a missed target, a failing test, a weakness or a feature not
 built yet.
 
-- `tb_kgl_lane_relock_start` fails (listed in `KNOWN_FAILS`). A commit
-  written while a lane is unlocked, with the lane locking again shortly
-  before or after the start step, is decided on the lane's block-stage state,
-  which lags the port by about 19 cycles, instead of on the lock at the start
-  step. The lane then takes the commit at once or falls back to waiting for
-  settle, and its dead time differs from the specification (524 against 474
-  in the test). The lane design document describes the current behaviour.
 - Three cover points of the test plan are never hit, and are named in
   `COVERAGE_KNOWN_MISS`: a reset while a packet is half sent and `tready` is
   low, a commit reaching a lane while that block has a single in the buffer,
