@@ -759,11 +759,20 @@ SYN_SAMPLE_WIDTH=<width>``.
      - 8,135
      - 6
      - 503.7
+   * - 16
+     - 569efb3
+     - 49,628
+     - 8,670.6
+     - 8,139
+     - 6
+     - 509.7
 
 The run on ecfdc77 adds a later change to the dead-time count in
-``kgl_hitdet``. On the newer commits
-the worst path at every width runs from the per-block settings into the
-address or read enable of the ``u_mwd`` history macro (15 to 19 cells).
+``kgl_hitdet``, and the one on 569efb3 the commit decision on the lock at the
+start step (77 cells more than on 4fddb10, with the worst path unchanged).
+On the newer commits the worst path at every width runs from the per-block
+settings into the address or read enable of the ``u_mwd`` history macro (15
+to 19 cells).
 
 What ``kgl_ctrl`` is made of
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -112,7 +112,7 @@ names an earlier commit.
 | RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.4% of lines (3,068 of 3,085), 98.9% of branches (1,003 of 1,014) | `make coverage` |
 | test plan cover points hit | every one | 52 of 55 (three listed below) | `make coverage` |
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 26 caught, 4 proved equivalent, 0 survive, 0 not run, none waived | `make mutants` |
-| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before the frame timer and lane dead-time changes of `kgl_ctrl` and `kgl_lane`. The current lane at 16 bits: +503.7 ps. See `doc/timing.rst` | `make synth-unit` |
+| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before the frame timer and lane dead-time changes of `kgl_ctrl` and `kgl_lane`. The current lane at 16 bits: +509.7 ps (commit 569efb3). See `doc/timing.rst` | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +390.1 ps, no failing endpoint, 1,173,531 cells, on commit 8f3d9ce | `make synth` |
 | routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge`: all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit`: all, 0, WC +166.5 / +34.7 ps, BC +752.9 / +9.6 ps. `kgl_egress`: all, 0, WC +328.1 / +20.9 ps, BC +838.0 / -2.9 ps (fails). Other units not run | `make pnr` |
 | routed `kgl_merge` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it | `make pnr-reset` |
