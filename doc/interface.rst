@@ -1192,14 +1192,17 @@ whose channel-3 sample is received in cycle ``S + 3`` or later (so in one of
 the cycles ``S + 3`` to ``S + 6``). The commit reaches the lane while it is at
 instant ``n - 5``, and the block state of that instant decides whether it is
 taken. In idle or busy it is taken, and otherwise it stays pending for the
-next start. An idle block then drains at instants ``n`` to ``n + 31``. A busy
+next start. When the lane locked again after instant ``n - 5``, the commit is
+not taken either and stays pending. An idle block then drains at instants ``n`` to ``n + 31``. A busy
 block finishes its hit under the old settings and drains at instants
 ``a + Heff`` to ``a + Heff + 31``. The apply falls between the last drain
 instant and the next one, so the instant after the drain is the first instant
 after the clear.
 
-A block that is disabled or unlocked at ``S`` drains by the time base. Its
-drain covers the 32 steps after ``S``, and the apply happens in cycle
+A block that is disabled or unlocked at ``S`` drains by the time base. The
+lock at ``S`` is the lock after the sample received in cycle ``S - 1``, so a
+lane that locks on a tag-0 sample of cycle ``S`` is unlocked at ``S``, and
+that relock belongs to the drain. Its drain covers the 32 steps after ``S``, and the apply happens in cycle
 ``S + 128``, in which the count takes the value ``k + 32``. Every sample
 received from that cycle on is handled with the new settings, so a lane that
 the commit enables can lock on a tag-0 sample of that very cycle. For example,
@@ -1226,9 +1229,13 @@ of instant ``n`` is due. The apply happens in the cycle of the 32nd step, and
 dead time counts each of the 32 steps while ``CTRL.RUN`` is set. An open hit
 is abandoned as a drain loss, as for any tag error.
 
-A relock before the 32nd step does not shorten such a drain. The instants
-received after the relock are drain instants, and dead time then counts them
-instead of the steps, so a step counts only while the lane is unlocked. The
+A relock inside a drain by the time base neither shortens nor lengthens it.
+The instants received after the relock are drain instants, and while the lane
+stays locked dead time counts them instead of the steps. A lock lost again
+inside the drain leaves the apply in the cycle of the 32nd step. At that loss
+the dead time of the drain is raised, where it is lower, to the number of its
+steps so far that had ``CTRL.RUN`` set in the cycle before them, and each
+later step counts as before. The
 apply clears the relocked lane like any other, and the clear meets the sample
 received in the apply cycle. When that sample is not a valid tag 0, the lane
 waits for the next one, and the first lock after the apply starts the settle.
