@@ -524,6 +524,13 @@ static void back_advance(struct kgl_model *model, int all)
     window_decide(model, &model->prompt, all);
     merge_delayed(model, all);
     window_decide(model, &model->delayed, all);
+
+    /* A flush decides everything, as an idle chip has empty window arrays, so
+     * no entry may refuse a single after an accepted sync moves time back */
+    if (all) {
+        memset(model->prompt.alive, 0, sizeof model->prompt.alive);
+        memset(model->delayed.alive, 0, sizeof model->delayed.alive);
+    }
 }
 
 void kgl_back_instant(struct kgl_model *model)

@@ -494,6 +494,40 @@ static void test_wrap(void)
     kgl_model_free(model);
 }
 
+/* A block's single after a sync back in time meets no alive entry, and a
+ * burst inside one delay fills the delay line with its first 256 singles */
+static void test_window_losses(void)
+{
+    struct kgl_model *model = fresh(4, 14, 128);
+    int index;
+
+    inject(model, 2, 64 * 1000, 400);
+    run_cycles(model, 4 * 1600);
+    CHECK_EQ(kgl_model_idle(model), 1);
+    model->global.sync_value = 500;
+    kgl_model_cycle(model, 1);
+    CHECK_EQ(kgl_model_count(model), 500);
+    inject(model, 2, 64 * 700, 400);
+    inject(model, 1, 64 * 700 + 10, 400);
+    run_cycles(model, 4 * 1400);
+    kgl_model_finish(model);
+    CHECK_EQ(kgl_model_global_counter(model, KGL_GLOBAL_WINDOW_OVERFLOWS), 0);
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_PROMPT, 0), 1);
+    expect_coinc(model, 0, 2, 1, 64 * 700, 10);
+    kgl_model_free(model);
+
+    model = fresh(4, 14, 512);
+    model->global.delay = 1024;
+    model->global.window = 8;
+    for (index = 0; index < 300; index++)
+        inject(model, index % 4, 64 * (2000 + (uint64_t)index) + index % 4, 400);
+    run_cycles(model, 4 * 5000);
+    kgl_model_finish(model);
+    CHECK_EQ(kgl_model_global_counter(model, KGL_GLOBAL_DELAY_LINE_DROPS), 44);
+    CHECK_EQ(kgl_model_global_counter(model, KGL_GLOBAL_WINDOW_OVERFLOWS), 0);
+    kgl_model_free(model);
+}
+
 static void test_admission(void)
 {
     struct kgl_model *model = fresh(2, 14, 8);
@@ -1265,6 +1299,7 @@ int main(void)
     test_delayed_order();
     test_pair_rules();
     test_wrap();
+    test_window_losses();
     test_admission();
     test_lanes();
     test_lane_rules(0);
