@@ -175,6 +175,29 @@ Tests
        40,000 of every 70,000 cycles, so the coincidence queues fill and stall
        the merge, and the backlog drains when the link returns.
      - 4
+   * - ``kgl_top_coinc_loss``
+     - 16, 14, 128
+     - Trains of 20 bursts, 40 instants apart, in which every block fires
+       within one sample, so 16 singles fall inside one prompt window of
+       255/64 sample. They run under kill all and highest energy on the full
+       pair map, with the link stalled through the train, and under all
+       pairs on a pair map that joins every block to the last one only. A
+       train spans less than the delay of 1,024 samples, so its last 64
+       singles find the delay line full and count in ``DELAY_LINE_DROPS``.
+       One delay and one burst later the last two blocks fire again, so
+       every copy that found room gives delayed records and every dropped
+       one gives none. ``WINDOW_OVERFLOWS`` must stay at the model's 0.
+     - 5
+   * - ``kgl_top_long_stall``
+     - 16, 14, 128
+     - Pairs one delay (1,024 samples) apart on random blocks, with the
+       singles list and snapshots on every block and ``HIGH_WATER`` at 16.
+       Twice the link stalls until ``DELAYED`` stops while the model has
+       decided further records and at least 4,096 cycles have passed, which
+       takes 15,000 to 23,000 cycles. Every record must match the model,
+       singles-list entries and snapshots must be dropped and reconciled,
+       no single may be lost to buffer space, and the identity must hold.
+     - 4
    * - ``kgl_top_holdoff32``
      - 32, 16, 512
      - 32 blocks at the longest hold-off (192 instants) with pairs: no single
@@ -425,6 +448,10 @@ Cover points
      - ``kgl_top_pairs``
    * - coincidence queue full with the link stalled
      - ``kgl_top_backlog``
+   * - delayed queue full after 4,096 cycles of link stall
+     - ``kgl_top_long_stall``
+   * - delay line full, bursts of every block inside one prompt window
+     - ``kgl_top_coinc_loss``
    * - singles-list entry dropped at the egress
      - ``kgl_top_target2``
    * - disabled crystal, hit with a negative channel energy
@@ -575,7 +602,7 @@ coverage run hit the property.
      - ``kgl_top_backlog``, ``kgl_top_reconfig``
    * - ``kgl_top_cov.c_delayed_queue_full_long_stall``
      - delayed queue full after 4,096 cycles of link stall
-     - not hit
+     - ``kgl_top_long_stall``
    * - ``kgl_top_cov.c_merge_held_long_stall``
      - merge held by the coincidence unit after 4,096 cycles of link stall
      - ``kgl_top_backlog``
@@ -709,8 +736,12 @@ branches.
      - 1,002 of 1,014
      - 98.8%
 
-52 of the 55 cover properties were hit. The lines and branches that no run
-reaches are these:
+52 of the 55 cover properties were hit. ``c_delayed_queue_full_long_stall``
+was hit later, in a coverage build of ``kgl_top_long_stall`` and
+``kgl_top_coinc_loss`` alone on seed 1, which the figures here do not
+include. ``kgl_top_coinc_loss`` also reaches the ``DELAY_LINE_DROPS`` line of
+``kgl_ctrl_counters`` there. The lines and branches that no run reaches are
+these:
 
 .. list-table::
    :header-rows: 1
@@ -735,9 +766,10 @@ reaches are these:
      - ``kgl_egress_class_sched`` branch 151, ``kgl_egress_singles_sched``
        branch 69, ``kgl_ctrl_regs`` lines 148-149
      - ``QUANTUM`` and a block weight written as 0
-   * - ``WINDOW_OVERFLOWS`` and ``DELAY_LINE_DROPS``
-     - ``kgl_ctrl_counters`` lines 270 and 273
-     - more than 28 M singles/s
+   * - ``WINDOW_OVERFLOWS``
+     - ``kgl_ctrl_counters`` line 270
+     - two singles of one block within 2 x ``WINDOW``, which no legal
+       setting gives with the generator's pulses (see below)
    * - lock found again before a timed drain shows
      - ``kgl_hitdet`` lines 524-528
      - a tag error that starts a timed drain, with the lock back within two
@@ -752,6 +784,15 @@ reaches are these:
        writable field
      - ``kgl_egress_class_sched`` branch 175, ``kgl_ctrl_block`` line 206
      - none known, possibly unreachable
+
+``WINDOW_OVERFLOWS`` counts a single that comes within 2 x ``WINDOW`` (at
+most 510/64 sample) of its block's previous single. Hits of one block open at
+least 24 instants apart, and the walk and fine offsets can bring two singles
+at most 510/64 sample closer than that. The crossing could bring them closer
+still, but with the generator's pulses it lies at about the same place after every
+arrival, so consecutive singles of a block stay more than 1,000/64 sample apart.
+``kgl_top_coinc_loss`` sends bursts of every block inside one prompt window
+at 45 M singles/s and checks that the counter stays at the model's 0.
 
 The coverage builds took 8,300 s of wall time in all (40 s for a small unit
 to 1,224 s for the 32-block top level) and the runs 920 s, two at a time on
