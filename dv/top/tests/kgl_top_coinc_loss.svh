@@ -25,10 +25,7 @@ task automatic kgl_top_coinc_loss_body();
   longint unsigned burst_start;
   string burst_options;
 
-  if (!$value$plusargs("seed=%d", seed)) begin
-    seed = 1;
-  end
-  void'($urandom(seed));
+  seed = test_seed();
   u_bench.setup(seed, CYCLE_LIMIT);
   u_bench.reset_chip(4);
   u_bench.wait_release();

@@ -30,10 +30,7 @@ task automatic kgl_top_long_stall_body();
   bit in_packet;
   bit delayed_in_flight;
 
-  if (!$value$plusargs("seed=%d", seed)) begin
-    seed = 1;
-  end
-  void'($urandom(seed));
+  seed = test_seed();
   u_bench.setup(seed, CYCLE_LIMIT);
   u_bench.reset_chip(4);
   u_bench.wait_release();
