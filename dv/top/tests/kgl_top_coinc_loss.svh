@@ -40,8 +40,8 @@ task automatic kgl_top_coinc_loss_body();
   // 16 singles fall inside one prompt window. The bursts of one train span
   // less than DELAY, so no copy leaves the delay line while it fills and
   // every single past the 256th is dropped.
-  burst_options = $sformatf("rate=1e6;spacing=%0d;until=%0d", BURST_SPACING,
-                            BURST_SPACING * BURSTS);
+  burst_options =
+      $sformatf("rate=1e6;spacing=%0d;until=%0d", BURST_SPACING, BURST_SPACING * BURSTS);
 
   overflows_before = 0;
   drops_before = 0;
@@ -53,8 +53,8 @@ task automatic kgl_top_coinc_loss_body();
     policy = (phase + 1) % POLICIES;
     void'(kgl_seq_set("policy", policy));
     for (int b = 0; b < NUM_BLOCKS; b++) begin
-      void'(kgl_seq_set_block(
-            b, "pair_map", policy == 0 && b != PROBE_B ? 1 << PROBE_B : u_bench.all_blocks()));
+      void'(kgl_seq_set_block(b, "pair_map",
+                              policy == 0 && b != PROBE_B ? 1 << PROBE_B : u_bench.all_blocks()));
     end
     u_bench.run_sequence("coinc");
     u_bench.run_sequence("run");
@@ -83,8 +83,11 @@ task automatic kgl_top_coinc_loss_body();
                           "%s;rate=0;rate.%0d=1e6;rate.%0d=1e6", burst_options, PROBE_A, PROBE_B),
                           seed * POLICIES + phase + 100);
     if (u_bench.quiet_cycles != burst_start + TRAIN_OFFSET) begin
-      u_bench.error($sformatf("second train %0d cycles after the first, expected %0d",
-                              u_bench.quiet_cycles - burst_start, TRAIN_OFFSET));
+      u_bench.error($sformatf(
+                    "second train %0d cycles after the first, expected %0d",
+                    u_bench.quiet_cycles - burst_start,
+                    TRAIN_OFFSET
+                    ));
     end
     u_bench.run_instants(BURST_SPACING * BURSTS);
     u_bench.stop_traffic();
@@ -96,9 +99,10 @@ task automatic kgl_top_coinc_loss_body();
     if (model_drops == model_drops_before) begin
       u_bench.error($sformatf("policy %0d: the model expects no delay line drop", policy));
     end
-    $display("policy %0d: %0d window overflows, %0d delay line drops, %0d prompt and %0d delayed records so far",
-             policy, overflows - overflows_before, drops - drops_before,
-             u_bench.packets[PACKET_PROMPT], u_bench.packets[PACKET_DELAYED]);
+    $display(
+        "policy %0d: %0d window overflows, %0d delay line drops, %0d prompt and %0d delayed records so far",
+        policy, overflows - overflows_before, drops - drops_before, u_bench.packets[PACKET_PROMPT],
+        u_bench.packets[PACKET_DELAYED]);
     overflows_before = overflows;
     drops_before = drops;
     model_drops_before = model_drops;

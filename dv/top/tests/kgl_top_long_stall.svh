@@ -56,8 +56,7 @@ task automatic kgl_top_long_stall_body();
       @(posedge u_bench.clk);
       if (u_bench.rst_n && u_bench.m_axis_tvalid && u_bench.m_axis_tready) begin
         if (!in_packet) begin
-          delayed_in_flight =
-              kgl_seq_packet_type(longint'(u_bench.m_axis_tdata)) == PACKET_DELAYED;
+          delayed_in_flight = kgl_seq_packet_type(longint'(u_bench.m_axis_tdata)) == PACKET_DELAYED;
         end
         in_packet = !u_bench.m_axis_tlast;
       end
@@ -67,8 +66,7 @@ task automatic kgl_top_long_stall_body();
   u_bench.link.set_profile(LINK_10G);
   u_bench.run_sequence("run");
   u_bench.start_traffic("b2b_pairs", $sformatf(
-                        "rate=50e3;pair_rate=4e6;pair_time=%0d.0:%0d.0", DELAY, DELAY),
-                        seed);
+                        "rate=50e3;pair_rate=4e6;pair_time=%0d.0:%0d.0", DELAY, DELAY), seed);
   for (int stall = 0; stall < STALLS; stall++) begin
     u_bench.run_instants(FILL_INSTANTS);
 
@@ -108,11 +106,16 @@ task automatic kgl_top_long_stall_body();
   // The lower classes lost entries to the link, and no single was lost to buffer space
   lower_drops = 0;
   for (int b = 0; b < NUM_BLOCKS; b++) begin
-    lower_drops += u_bench.counter_of(b, "singles_list_drop") + u_bench.counter_of(
-        b, "snapshot_drop");
+    lower_drops += u_bench.counter_of(
+        b, "singles_list_drop"
+    ) + u_bench.counter_of(
+        b, "snapshot_drop"
+    );
     if (u_bench.counter_of(b, "buffer_full_drop") != 0) begin
-      u_bench.error($sformatf("block %0d lost %0d singles to buffer space", b,
-                              u_bench.counter_of(b, "buffer_full_drop")));
+      u_bench.error(
+          $sformatf(
+          "block %0d lost %0d singles to buffer space", b, u_bench.counter_of(b, "buffer_full_drop")
+          ));
     end
   end
   if (lower_drops == 0) begin
