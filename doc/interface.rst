@@ -588,8 +588,14 @@ and counts one in ``DELAY_LINE_DROPS``. Each window array holds one alive
 single per block and input stream, so the delayed processor keeps originals
 and copies apart. A single is alive until the progress passes its time plus
 ``2*WINDOW``, when every pair it can be part of is decided. A single that finds its block's entry still alive counts one
-in ``WINDOW_OVERFLOWS`` and takes part in no pair. With legal settings neither
-happens below 28 M singles/s.
+in ``WINDOW_OVERFLOWS`` and takes part in no pair. An overflow needs two
+singles of one block less than ``2*WINDOW`` (at most 510/64 sample) apart.
+Their arrivals are at least 24 instants apart, and the walk and fine offsets
+at their limits bring the two times at most 8 samples closer, so pulses of one
+shape never overflow a window. Only pulses whose CFT crossing moves by more
+than 8 instants against their arrival can. The delay line overflows only when
+more than 256 singles fall within ``DELAY`` samples, which at a delay of 1,024
+samples needs more than 28 M singles/s.
 
 The coincidence unit never drops a record. A full prompt or delayed queue
 stalls it, and through it the merge.
@@ -633,9 +639,15 @@ deficit and sends packets while the deficit covers the next packet's length.
 A class found empty has its deficit cleared. Inside the singles list and the
 snapshot class, a second deficit round robin visits the blocks in index order
 with the quantum ``8 * weight`` beats (a weight of 0 counts as 1, and a
-class quantum of 0 counts as 1). The order of
-packets between classes is free for verification, while the order within a
-class and within one block of the singles list is exact.
+class quantum of 0 counts as 1).
+
+These rules pick each packet when the egress decides it, which can be several
+packets before it starts on ``m_axis``. After a stall the packets decided
+before a frame mark or a coincidence class reached the rules leave first, so a
+few lower-class packets can still come ahead of them on the port. The order of
+packets between classes, frame marks included, is therefore free for
+verification, while the order within a class and within one block of the
+singles list is exact.
 
 Quanta and the per-block ``WEIGHT`` registers are shadowed and take effect
 at the next frame boundary, or at once while ``CTRL.RUN`` is clear. They do
