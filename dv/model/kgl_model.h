@@ -378,6 +378,7 @@ struct kgl_model {
     int merge_depth;
     int reservation_margin;
     int keep_hits;
+    int merge_held;
 
     uint64_t count;
     int phase;
@@ -391,7 +392,8 @@ struct kgl_model {
     struct kgl_model_lane_input lane[KGL_MODEL_MAX_BLOCKS];
     struct kgl_block block[KGL_MODEL_MAX_BLOCKS];
 
-    /* back end */
+    /* back end; the pool follows the reservations of two cycles before */
+    int pool_reserved[2];
     uint64_t progress;
     struct kgl_fifo delayed_originals;
     struct kgl_fifo delay_line;
@@ -423,6 +425,7 @@ uint32_t kgl_model_table_read(const struct kgl_model *model, int table, int bloc
 void kgl_model_set_run(struct kgl_model *model, int run);
 void kgl_model_keep_hits(struct kgl_model *model, int keep);
 void kgl_model_set_margin(struct kgl_model *model, int entries);
+void kgl_model_hold_merge(struct kgl_model *model, int hold);
 
 /* Cycles */
 void kgl_model_lane(struct kgl_model *model, int block, int valid, int tag, int sample);
@@ -509,6 +512,7 @@ void kgl_dpi_apply(int id, int block);
 void kgl_dpi_table_write(int id, int table, int block, int index, int value);
 void kgl_dpi_keep_hits(int id, int keep);
 void kgl_dpi_set_margin(int id, int entries);
+void kgl_dpi_hold_merge(int id, int hold);
 void kgl_dpi_lane(int id, int block, int valid, int tag, int sample);
 void kgl_dpi_cycle(int id, int sync);
 void kgl_dpi_finish(int id);

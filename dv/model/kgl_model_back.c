@@ -333,14 +333,31 @@ static int shared_in_use(const struct kgl_model *model)
     return shared;
 }
 
-static int shared_pool(const struct kgl_model *model)
+static int reserved_sum(const struct kgl_model *model)
 {
-    int pool = model->merge_depth;
+    int sum = 0;
     int b;
 
     for (b = 0; b < model->num_blocks; b++)
-        pool -= model->block[b].active.reserved;
+        sum += model->block[b].active.reserved;
+    return sum;
+}
+
+static int shared_pool(const struct kgl_model *model)
+{
+    int pool = model->merge_depth - model->pool_reserved[1];
+
     return pool < 0 ? 0 : pool;
+}
+
+static int buffer_in_use(const struct kgl_model *model)
+{
+    int used = 0;
+    int b;
+
+    for (b = 0; b < model->num_blocks; b++)
+        used += (int)model->block[b].buffer.count;
+    return used;
 }
 
 void kgl_back_single(struct kgl_model *model, const struct kgl_model_single *single)
@@ -352,6 +369,7 @@ void kgl_back_single(struct kgl_model *model, const struct kgl_model_single *sin
     int margin = model->reservation_margin;
     int shared;
     int pool;
+    int used;
     int admit = 1;
 
     if (model->keep_hits)
@@ -392,16 +410,19 @@ void kgl_back_single(struct kgl_model *model, const struct kgl_model_single *sin
 
     shared = shared_in_use(model);
     pool = shared_pool(model);
+    used = buffer_in_use(model);
 
     /* The model's occupancy leads the chip's by a few entries at most, unless the
      * merge stalls, so only a write near a limit makes the split uncertain. */
-    if (occupancy + margin >= config->reserved &&
-        (occupancy + margin >= config->cap || shared + margin >= pool)) {
+    if ((occupancy + margin >= config->reserved &&
+         (occupancy + margin >= config->cap || shared + margin >= pool)) ||
+        used + margin >= model->merge_depth) {
         if (!block->uncertain_split)
             model->warning[KGL_WARN_RESERVATION]++;
         block->uncertain_split = 1;
     }
-    if (occupancy < config->reserved || (occupancy < config->cap && shared < pool)) {
+    if (used < model->merge_depth &&
+        (occupancy < config->reserved || (occupancy < config->cap && shared < pool))) {
         *(struct kgl_model_single *)kgl_fifo_push(&block->buffer) = *single;
         block->counter[KGL_COUNT_ACCEPTED]++;
 
@@ -516,7 +537,7 @@ static void back_advance(struct kgl_model *model, int all)
         delay_line_used--;
     }
 
-    while ((b = next_release(model, horizon, all)) >= 0)
+    while ((all || !model->merge_held) && (b = next_release(model, horizon, all)) >= 0)
         release(model, b, &delay_line_used);
     if (!all)
         model->progress = progress;
@@ -669,6 +690,9 @@ void kgl_model_reset(struct kgl_model *model)
         kgl_lane_apply(model, b);
         memset(block->counter, 0, sizeof block->counter);
     }
+    model->merge_held = 0;
+    model->pool_reserved[0] = reserved_sum(model);
+    model->pool_reserved[1] = model->pool_reserved[0];
     kgl_back_reset(model);
     kgl_checker_reset(model);
 }
@@ -718,6 +742,12 @@ void kgl_model_set_run(struct kgl_model *model, int run)
 void kgl_model_set_margin(struct kgl_model *model, int entries)
 {
     model->reservation_margin = entries < 0 ? 0 : entries;
+}
+
+/* The test holds the merge while it knows the chip's merge to be stalled */
+void kgl_model_hold_merge(struct kgl_model *model, int hold)
+{
+    model->merge_held = hold != 0;
 }
 
 void kgl_model_keep_hits(struct kgl_model *model, int keep)
@@ -801,6 +831,8 @@ void kgl_model_cycle(struct kgl_model *model, int sync)
     int accepted = 0;
     int b;
 
+    model->pool_reserved[1] = model->pool_reserved[0];
+    model->pool_reserved[0] = reserved_sum(model);
     for (b = 0; b < model->num_blocks; b++)
         kgl_lane_cycle(model, b);
     memset(model->lane, 0, sizeof model->lane);

@@ -646,6 +646,14 @@ void kgl_dpi_set_margin(int id, int entries)
         kgl_model_set_margin(model, entries);
 }
 
+void kgl_dpi_hold_merge(int id, int hold)
+{
+    struct kgl_model *model = model_of(id);
+
+    if (model != NULL)
+        kgl_model_hold_merge(model, hold);
+}
+
 /* Cycles */
 
 void kgl_dpi_lane(int id, int block, int valid, int tag, int sample)

@@ -531,6 +531,37 @@ static void test_admission(void)
     CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_BUFFER_FULL_DROP), 1);
     CHECK_EQ(kgl_model_block_exact(model, 0), 0);
     kgl_model_free(model);
+
+    /* A lower reservation keeps its charges, and the pool follows two cycles
+     * after the apply, so a third block below its reservation finds no entry. */
+    model = fresh(3, 14, 8);
+    kgl_model_shadow(model, 0)->reserved = 6;
+    kgl_model_shadow(model, 1)->reserved = 0;
+    kgl_model_shadow(model, 2)->reserved = 2;
+    for (index = 0; index < 3; index++)
+        kgl_model_apply_now(model, index);
+    run_cycles(model, 2);
+    kgl_model_hold_merge(model, 1);
+    for (index = 0; index < 5; index++)
+        inject(model, 0, 64 * (uint64_t)(1000 + 30 * index), 100);
+    kgl_model_shadow(model, 0)->reserved = 2;
+    kgl_model_apply_now(model, 0);
+    inject(model, 1, 64 * 1000, 100);
+    run_cycles(model, 1);
+    inject(model, 1, 64 * 1030, 100);
+    run_cycles(model, 1);
+    for (index = 2; index < 6; index++)
+        inject(model, 1, 64 * (uint64_t)(1000 + 30 * index), 100);
+    inject(model, 2, 64 * 1000, 100);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_ACCEPTED), 5);
+    CHECK_EQ(kgl_model_counter(model, 1, KGL_COUNT_ACCEPTED), 3);
+    CHECK_EQ(kgl_model_counter(model, 1, KGL_COUNT_BUFFER_FULL_DROP), 3);
+    CHECK_EQ(kgl_model_counter(model, 2, KGL_COUNT_BUFFER_FULL_DROP), 1);
+    kgl_model_hold_merge(model, 0);
+    kgl_model_finish(model);
+    inject(model, 2, 64 * 2000, 100);
+    CHECK_EQ(kgl_model_counter(model, 2, KGL_COUNT_ACCEPTED), 1);
+    kgl_model_free(model);
 }
 
 /* Lanes to singles and a prompt pair. Stimulus is placed by time base count, and
