@@ -18,6 +18,7 @@
 #define CFT_FRACTION 102
 #define WALK_SHIFT_AT_14_BITS 13
 #define DISABLED_CRYSTAL_STRIDE 16u
+#define TABLE_PATTERN (-1000)
 
 struct access {
     int kind;
@@ -43,6 +44,7 @@ struct block_knobs {
     int gap;
     int stuck_limit;
     int trap_length;
+    int buffer;
 };
 
 struct knobs {
@@ -75,6 +77,8 @@ struct knobs {
     int disabled_crystal;
     int token;
     int buffer;
+    int walk;
+    int fine_offset;
     uint32_t sync_low;
     uint32_t sync_high;
     struct block_knobs block[KGL_MAX_BLOCKS];
@@ -120,6 +124,8 @@ static void default_knobs(void)
     knob.disabled_crystal = -1;
     knob.token = 0;
     knob.buffer = -1;
+    knob.walk = TABLE_PATTERN;
+    knob.fine_offset = TABLE_PATTERN;
     for (b = 0; b < (int)KGL_MAX_BLOCKS; b++) {
         for (c = 0; c < (int)KGL_CHANNELS; c++)
             knob.block[b].pedestal[c] = 0;
@@ -132,6 +138,7 @@ static void default_knobs(void)
         knob.block[b].inv_tau2 = -1;
         knob.block[b].gap = -1;
         knob.block[b].trap_length = -1;
+        knob.block[b].buffer = -1;
     }
     knobs_ready = 1;
 }
@@ -296,6 +303,8 @@ static uint32_t energy_window_value(void)
 
 static uint32_t walk_entry(uint32_t index)
 {
+    if (knobs()->walk != TABLE_PATTERN)
+        return (uint32_t)knobs()->walk & KGL_WALK_MASK;
     return (uint32_t)((int)(index * 5u % 17u) - 8) & KGL_WALK_MASK;
 }
 
@@ -310,7 +319,9 @@ static uint32_t position_entry(uint32_t index)
 static uint32_t calibration_entry(uint32_t crystal)
 {
     uint32_t gain = KGL_GAIN_ONE + crystal * 37u % 1024u - 512u;
-    uint32_t offset = (uint32_t)((int)(crystal * 13u % 33u) - 16) & 0xFFu;
+    int fine = knobs()->fine_offset != TABLE_PATTERN ? knobs()->fine_offset
+                                                        : (int)(crystal * 13u % 33u) - 16;
+    uint32_t offset = (uint32_t)fine & 0xFFu;
     uint32_t enable = (int)(crystal % DISABLED_CRYSTAL_STRIDE) == knobs()->disabled_crystal ? 0u : 1u;
     uint32_t value = 0;
 
@@ -535,7 +546,9 @@ static void seq_blocks(void)
             write_reg(kgl_block_reg(b, KGL_BLK_TOKEN), (uint32_t)block->token);
         else if (k->token != 0)
             write_reg(kgl_block_reg(b, KGL_BLK_TOKEN), (uint32_t)k->token);
-        if (k->buffer >= 0)
+        if (block->buffer >= 0)
+            write_reg(kgl_block_reg(b, KGL_BLK_BUFFER), (uint32_t)block->buffer);
+        else if (k->buffer >= 0)
             write_reg(kgl_block_reg(b, KGL_BLK_BUFFER), (uint32_t)k->buffer);
         write_reg(kgl_block_reg(b, KGL_BLK_COARSE_OFFSET),
                   (uint32_t)block->coarse_offset & KGL_COARSE_OFFSET_MASK);
@@ -732,6 +745,10 @@ int kgl_seq_set(const char *key, int value)
         k->token = value;
     else if (strcmp(key, "buffer") == 0)
         k->buffer = value;
+    else if (strcmp(key, "walk") == 0)
+        k->walk = value;
+    else if (strcmp(key, "fine_offset") == 0)
+        k->fine_offset = value;
     else if (strcmp(key, "sync_low") == 0)
         k->sync_low = (uint32_t)value;
     else if (strcmp(key, "sync_high") == 0)
@@ -791,6 +808,8 @@ int kgl_seq_set_block(int block, const char *key, int value)
         b->stuck_limit = value;
     else if (strcmp(key, "trap_length") == 0)
         b->trap_length = value;
+    else if (strcmp(key, "buffer") == 0)
+        b->buffer = value;
     else
         return -1;
     return 0;
@@ -878,6 +897,7 @@ int kgl_seq_register_class(int address)
     case KGL_BLK_ACCEPTED:
         return 1;
     case KGL_BLK_BUFFER_FULL_DROP:
+    case KGL_BLK_LOSS:
         return 2;
     case KGL_BLK_SINGLES_LIST_DROP:
         return 3;

@@ -23,6 +23,10 @@ package kgl_top_tb_pkg;
     input int id,
     input int keep
   );
+  import "DPI-C" function void kgl_dpi_hold_merge(
+    input int id,
+    input int hold
+  );
   import "DPI-C" function void kgl_dpi_lane(
     input int id,
     input int block,
