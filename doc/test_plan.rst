@@ -97,9 +97,18 @@ write starts the frame count. Packets of different classes may come in any order
 
 Counters read at the end of a run must equal the model's, with these
 exceptions. Where the model marks a block's buffer split as uncertain, only
-``ACCEPTED + BUFFER_FULL_DROP`` is compared. ``SINGLES_LIST_DROP`` is
+``ACCEPTED + BUFFER_FULL_DROP`` is compared, and ``LOSS`` is not compared
+because it holds the buffer-full count. ``SINGLES_LIST_DROP`` is
 reconciled instead: for every block with the singles list on, ``ACCEPTED``
 equals the delivered singles-list packets plus ``SINGLES_LIST_DROP``.
+
+The model releases buffered singles at the merge horizon and knows nothing of
+the link, so a test that stalls the merge tells the model when the merge is
+stopped (``kgl_dpi_hold_merge``). It does so only once the coincidence queues
+are full and the slack behind them is used up, and lets go when the link
+opens again, with no traffic on the blocks under test in between. While the
+merge is held, every buffer outcome of a block that is alone in taking pool
+entries is exact.
 
 The accounting identity is checked against the generator, not the model. The
 bench counts every pulse the traffic generator placed on a lane while the run
@@ -220,6 +229,33 @@ Tests
        compared with the model (``SNAPSHOT_DROP`` and ``SINGLES_LIST_DROP``
        by the sums the specification defines).
      -
+   * - ``kgl_top_overload``
+     - 16, 14, 128
+     - The shared singles buffer with ``RESERVED`` and ``CAP`` set per
+       block. A block at 2 M pulses/s against a token bucket of about 690 k
+       singles/s must lose singles to admission and admit more than its
+       depth, as the model has it. The link is then stalled and four bursts
+       fill both coincidence queues, so the merge stops. With the merge
+       stopped every buffer outcome follows from the charge rule, and each
+       phase is compared with the model (held by the test) and with the rule
+       worked out in the test: a capped block keeps exactly its cap, a block
+       that lowers its reservation and cap by a commit while it holds 10
+       singles keeps them and is refused at its new cap, the pool grows by
+       the whole change and the pool taker gets exactly the free pool, then
+       the overflow blocks keep only their reservations while the protected
+       block loses nothing. After the backlog drains, a second stall checks
+       that the lowered reservation holds again. At the end the accounting
+       identity, ``LOSS`` against its parts and no late single on every
+       block. It fails (known issue).
+     -
+   * - ``kgl_top_late``
+     - 32, 16, 512
+     - The longest hold-off with the coarse offset of every block at -8
+       samples, and walk entries and fine offsets at -2 samples on four
+       blocks, with pairs on every block and bursts that end the hold-off of
+       all blocks within a few instants. No single may be late, and
+       counters, stream and identity must match the model.
+     - 3
 
 The build column gives ``NUM_BLOCKS``, ``SAMPLE_WIDTH`` and ``MERGE_DEPTH``.
 Every value the requirements name for the three parameters is built by at
@@ -616,7 +652,7 @@ coverage run hit the property.
      - ``kgl_lane``, ``kgl_top_snapshot``
    * - ``kgl_top_cov.c_commit_block_buffered``
      - commit acknowledged while the block has singles in the buffer
-     - not hit
+     - not hit (reached by ``kgl_top_overload``, left out while it fails)
    * - ``kgl_top_cov.c_commit_coinc_busy``
      - commit acknowledged while the coincidence unit holds singles
      - ``kgl_top_reconfig``

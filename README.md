@@ -132,9 +132,10 @@ built yet.
 - Three cover points of the test plan are never hit, and are named in
   `COVERAGE_KNOWN_MISS`: a reset while a packet is half sent and `tready` is
   low, a commit reaching a lane while that block has a single in the buffer,
-  and a full delayed queue after 4,096 cycles of link stall. No test fills
-  the singles buffer (`BUFFER_FULL_DROP`), programs `RESERVED` or `CAP`, or
-  makes `WINDOW_OVERFLOWS` or `DELAY_LINE_DROPS` count.
+  and a full delayed queue after 4,096 cycles of link stall. The commit case
+  is reached by `tb_kgl_top_overload`, which the coverage run leaves out
+  while it fails. No test makes
+  `WINDOW_OVERFLOWS` or `DELAY_LINE_DROPS` count.
 - The planted faults M05, M06, M26 and M31 are proved equivalent by
   k-induction on SymbiYosys miters of a gold and a gate copy
   (`dv/formal/equiv/`), not by eqy or mcy as the requirements name. eqy
@@ -156,9 +157,22 @@ built yet.
   the specification's pulse-pair resolution of 8 instants (6 measured with
   the generator's pulse). Its counters equal the model's, but its accounting
   identity against injected pulses cannot hold and is not checked.
-- No test changes a block's reservation while singles are held, so the
-  charge rule of the Buffer entries section after such an apply is not
-  exercised.
+- `tb_kgl_top_overload` fails on both seeds (listed in `KNOWN_FAILS`). With
+  the link stalled and both coincidence queues full, so that the merge
+  releases nothing, the buffer writes more singles than the charge rule
+  allows. Block 10 (`RESERVED` 1, `CAP` 5, pool free) gets 12 singles and
+  writes 10 of them where 5 are expected. With the pool used up, blocks 14
+  and 15 (`RESERVED` 3 and 4) write 5 and 6 of 11, and the pool taker writes
+  25 where 24 entries are free. After block 8 lowered its reservation from
+  16 to 2 while holding 10 singles and every entry was released, a second
+  stall refuses block 8's one single, although the block holds nothing,
+  and block 13 writes only 7 singles into a free pool of 28.
+- A commit to a locked, running block before any sync has been accepted
+  since reset (time base phase not aligned to the lane tags) differs from
+  the model: `BLK_STATUS` shows the drain about 5 instants later, and the
+  block's hits after the apply differ in energy by a few LSB. It was seen
+  with the stimulus of `tb_kgl_top_overload` without its sync, on the
+  default build. No test in the suite runs that case.
 - `kgl_ctrl` takes about 10,000 cells per block (167,239 at 16 blocks), nearly
   all of it per-block settings, counters and frame-mark captures in flops.
   They were not moved into register files, because the apply copies every
