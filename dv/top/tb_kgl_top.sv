@@ -64,6 +64,8 @@ module tb_kgl_top #(
   `KGL_TOP_TEST(kgl_top_isolation)
   `KGL_TOP_TEST(kgl_top_reconfig)
   `KGL_TOP_TEST(kgl_top_counters)
+  `KGL_TOP_TEST(kgl_top_overload)
+  `KGL_TOP_TEST(kgl_top_late)
 
   // Every test starts at time 0, so none has started by now when the name is unknown
   initial begin

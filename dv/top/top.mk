@@ -60,6 +60,8 @@ $(eval $(call top_test,kgl_top_snapshot,16 14 128,1,+snapshots=50))
 $(eval $(call top_test,kgl_top_isolation,16 14 128,1,+instants=12000))
 $(eval $(call top_test,kgl_top_reconfig,32 12 64,1))
 $(eval $(call top_test,kgl_top_counters,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_overload,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_late,32 16 512,1 2))
 
 # One build per configuration
 TOP_BUILDS := $(addprefix top_,$(sort $(TOP_CONFIGS_BUILT)))

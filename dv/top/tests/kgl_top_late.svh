@@ -19,10 +19,7 @@ task automatic kgl_top_late_body();
   int table_mask;
   string traffic;
 
-  if (!$value$plusargs("seed=%d", seed)) begin
-    seed = 1;
-  end
-  void'($urandom(seed));
+  seed = test_seed();
   u_bench.setup(seed, CYCLE_LIMIT);
   u_bench.reset_chip(4);
   u_bench.wait_release();

@@ -175,10 +175,7 @@ task automatic kgl_top_overload_body();
     $display("FAIL tb_kgl_top_overload needs 16 blocks and merge depth 128");
     $fatal(1);
   end
-  if (!$value$plusargs("seed=%d", seed)) begin
-    seed = 1;
-  end
-  void'($urandom(seed));
+  seed = test_seed();
   u_bench.setup(seed, CYCLE_LIMIT);
   u_bench.reset_chip(4);
   u_bench.wait_release();
