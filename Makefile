@@ -124,7 +124,7 @@ RUN_STAMPS += $(foreach check,$(MODEL_CHECKS),$(BUILD)/sim/$(check).pass)
 RUN_ITEMS += $(foreach check,$(MODEL_CHECKS),$(BUILD)/sim/$(check).pass:$(check))
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-  --timescale 1ns/1ps -j $(JOBS)
+  --timescale 1ns/1ps
 SIM_RUN_FLAGS := +verilator+rand+reset+2
 
 # Prints one line per item and a count, and fails if any item failed. Items
@@ -167,10 +167,15 @@ elab:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(ELAB_STAMPS) > $(BUILD)/elab.log 2>&1 || true
 	@$(call summarize,elab,$(ELAB_ITEMS),elab: %d clean$(comma) %d with findings)
 
-test:
+# The runs never fail as a goal, so make coverage can take them from the same
+# call even when some fail
+.PHONY: test-runs
+test-runs:
 	@mkdir -p $(BUILD)/sim
 	@rm -f $(RUN_STAMPS)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RUN_STAMPS) > $(BUILD)/test.log 2>&1 || true
+
+test: test-runs
 	@$(call summarize,test,$(RUN_ITEMS),%d passed$(comma) %d failed)
 
 # Verilator -Wall and slang on one configuration
@@ -192,12 +197,20 @@ $(BUILD)/elab/%.ok: FORCE
 
 .SECONDEXPANSION:
 
-# One Verilator build per unit test directory or configuration
-$(BUILD)/sim/%/simv: $$(wildcard $$(TEST_DIR_$$*)/*.sv $$(TEST_DIR_$$*)/tests/*.svh) $$(SRCS_$$*) $(SOURCES)
+# One Verilator build per unit test directory or configuration. Its options
+# are kept in a file that changes only with them, so a build made with other
+# options (KGL_COVERAGE=0, for example) is redone.
+sim_options = $(VERILATOR_SIM_FLAGS) $(VFLAGS_$(1)) --top-module $(call test_top,$(1)) \
+  $(VLT) -f $(SIM_F) -f $(DV_F) $(wildcard $(TEST_DIR_$(1))/*.sv) $(SRCS_$(1))
+
+$(BUILD)/sim/%/options: FORCE
 	@mkdir -p $(@D)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VFLAGS_$*) --Mdir $(@D) -o simv --top-module $(call test_top,$*) \
-	  $(VLT) -f $(SIM_F) -f $(DV_F) $(wildcard $(TEST_DIR_$*)/*.sv) $(SRCS_$*) \
-	  > $(@D)/build.log 2>&1
+	@echo '$(call sim_options,$*)' > $@.new
+	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
+
+$(BUILD)/sim/%/simv: $$(wildcard $$(TEST_DIR_$$*)/*.sv $$(TEST_DIR_$$*)/tests/*.svh) $$(SRCS_$$*) $(SOURCES) \
+  $(BUILD)/sim/%/options
+	@$(VERILATOR) -j $(JOBS) --Mdir $(@D) -o simv $(call sim_options,$*) > $(@D)/build.log 2>&1
 
 # The build of one test, for example make simv-kgl_top_chain
 simv-%: $$(call test_simv,$$*)
@@ -208,8 +221,10 @@ simv-%: $$(call test_simv,$$*)
 $(BUILD)/sim/%.pass: $$(call test_simv,$$(*D)) FORCE
 	@mkdir -p $(@D)
 	@rm -f $@ $(BUILD)/sim/$*.log
+	@rm -f $(BUILD)/sim/$*.dat
 	@cd $(@D) && { timeout $(TEST_TIMEOUT) $(abspath $(call test_simv,$(*D))) $(SIM_RUN_FLAGS) \
 	  +verilator+seed+$(patsubst seed%,%,$(*F)) +seed=$(patsubst seed%,%,$(*F)) \
+	  +verilator+coverage+file+$(*F).dat \
 	  $(PLUSARGS_$(*D)) > $(*F).log 2>&1 || { status=$$?; \
 	  [ $$status -ne 124 ] || echo "TIMEOUT after $(TEST_TIMEOUT) s" >> $(*F).log; exit $$status; }; }
 	@grep -q '^PASS $(call test_top,$(*D))$$' $(BUILD)/sim/$*.log
@@ -256,15 +271,19 @@ mutants:
 	  MUTANT_KNOWN="$(MUTANT_KNOWN)" \
 	  MUTANT_JOBS=$(JOBS) dv/mutants/run.sh $(MUTANT_IDS)
 
-# Coverage: every test on seed 1, built with line, branch and cover property
-# points in a folder of its own, then merged and checked against the floor
-COVERAGE_BUILD := $(BUILD)/coverage
+# Coverage: line, branch and cover property points are compiled into every
+# simulation build, and the seed-1 runs of the tests give the data, which is
+# merged and checked against the floor. When make test runs in the same call,
+# make coverage takes its runs, and otherwise it runs seed 1 of every test
+# itself. KGL_COVERAGE=0 builds without coverage (the planted faults do).
+KGL_COVERAGE ?= 1
 # A test in KNOWN_FAILS stops early and leaves no data, so it is left out
 COVERAGE_TESTS := $(filter-out $(patsubst tb_%,%,$(KNOWN_FAILS)),$(notdir $(TESTS)))
-COVERAGE_STAMPS := $(foreach test,$(COVERAGE_TESTS),$(COVERAGE_BUILD)/sim/$(test)/seed1.pass)
+COVERAGE_STAMPS := $(foreach test,$(COVERAGE_TESTS),$(BUILD)/sim/$(test)/seed1.pass)
 COVERAGE_ITEMS := $(foreach test,$(COVERAGE_TESTS),\
-  $(COVERAGE_BUILD)/sim/$(test)/seed1.pass:$(call test_top,$(test))/seed=1)
-COVERAGE_DATA := $(foreach test,$(COVERAGE_TESTS),$(COVERAGE_BUILD)/sim/$(test)/coverage.dat)
+  $(BUILD)/sim/$(test)/seed1.pass:$(call test_top,$(test))/seed=1)
+COVERAGE_DATA := $(foreach test,$(COVERAGE_TESTS),$(BUILD)/sim/$(test)/seed1.dat)
+COVERAGE_MERGED := $(BUILD)/coverage/merged.dat
 COVERAGE_SOURCES := $(sort $(wildcard dv/checkers/kgl_*_cov.sv)) dv/checkers/kgl_cov_bind.sv
 COVERAGE_FLOOR ?= 90
 
@@ -280,20 +299,21 @@ $(foreach build,$(SIM_BUILDS),\
 endif
 
 .PHONY: coverage
-coverage:
-	@mkdir -p $(COVERAGE_BUILD)/sim
-	@rm -f $(COVERAGE_STAMPS) $(COVERAGE_DATA) $(COVERAGE_BUILD)/merged.dat
-	@$(MAKE) --no-print-directory -k -j$(JOBS) BUILD=$(COVERAGE_BUILD) KGL_COVERAGE=1 \
-	  $(COVERAGE_STAMPS) > $(BUILD)/coverage.log 2>&1 || true
+coverage: $(if $(filter test,$(MAKECMDGOALS)),test-runs)
+	@mkdir -p $(BUILD)/sim $(dir $(COVERAGE_MERGED))
+	@rm -f $(COVERAGE_MERGED)
+	@$(if $(filter test,$(MAKECMDGOALS)),: > $(BUILD)/coverage.log,\
+	  rm -f $(COVERAGE_STAMPS) $(COVERAGE_DATA); \
+	  $(MAKE) --no-print-directory -k -j$(JOBS) $(COVERAGE_STAMPS) > $(BUILD)/coverage.log 2>&1 || true)
 	@status=0; \
 	{ $(call summarize,coverage-runs,$(COVERAGE_ITEMS),coverage runs: %d passed$(comma) %d failed); } \
 	  || status=1; \
 	found=; for data in $(COVERAGE_DATA); do [ ! -f $$data ] || found="$$found $$data"; done; \
-	[ -z "$$found" ] || verilator_coverage -write $(COVERAGE_BUILD)/merged.dat $$found \
+	[ -z "$$found" ] || verilator_coverage -write $(COVERAGE_MERGED) $$found \
 	  >> $(BUILD)/coverage.log 2>&1 || status=1; \
 	$(PYTHON) dv/coverage/kgl_coverage.py --floor $(COVERAGE_FLOOR) \
 	  --exclusions dv/coverage/exclusions --known-miss "$(COVERAGE_KNOWN_MISS)" \
-	  --merged $(COVERAGE_BUILD)/merged.dat --data $(COVERAGE_DATA) \
+	  --merged $(COVERAGE_MERGED) --data $(COVERAGE_DATA) \
 	  --covers $(COVERAGE_SOURCES) | tee $(BUILD)/coverage.summary; \
 	[ $${PIPESTATUS[0]} -eq 0 ] || status=1; \
 	exit $$status

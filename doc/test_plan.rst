@@ -443,17 +443,20 @@ Cover points
 Coverage
 --------
 
-``make coverage`` builds every unit, lane and top-level test a second time in
-``$(BUILD)/coverage`` with Verilator line, branch and cover property points
-(``--coverage-line --coverage-user``) and runs each once, on seed 1, with the
-plusargs of ``make test``. The data of all runs is merged with
+Every simulation build carries Verilator line, branch and cover property
+points (``--coverage-line --coverage-user``), and each run writes its data
+next to its log (``seed1.dat`` for seed 1). ``make coverage`` merges the data
+of the seed-1 run of every unit, lane and top-level test with
 ``verilator_coverage``, and ``dv/coverage/kgl_coverage.py`` prints one line
-per RTL folder and one for the whole of ``rtl/``. A line or branch counts as
-hit when any instance in any build reaches it, so the figures count source
-lines, not instances. Branches are the arms of every ``if``, ``case`` and
-``?:`` that Verilator instruments. The cover properties are in
-``dv/checkers/kgl_*_cov.sv``, bound by ``dv/checkers/kgl_cov_bind.sv``, and
-are compiled into the coverage builds only.
+per RTL folder and one for the whole of ``rtl/``. When ``make test`` runs in
+the same call, as in CI, the coverage target takes its runs. Alone, it runs
+seed 1 of every test itself from the same builds. ``KGL_COVERAGE=0`` builds
+without the points, as the planted faults do, and a build is redone whenever
+its options change. A line or branch counts as hit when any instance in any
+build reaches it, so the figures count source lines, not instances. Branches
+are the arms of every ``if``, ``case`` and ``?:`` that Verilator instruments.
+The cover properties are in ``dv/checkers/kgl_*_cov.sv``, bound by
+``dv/checkers/kgl_cov_bind.sv``, and are left out of lint.
 
 The target fails when lines or branches of ``rtl/`` are below 90%, when a
 cover property is never hit or missing from the data, and when a run fails or

@@ -35,12 +35,12 @@ run_one() {
   fi
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
     'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
-  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 "simv-$test" \
+  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 KGL_COVERAGE=0 "simv-$test" \
     > "$copy/build.out" 2>&1; then
     echo "NOT-RUN $id build error: $file:$line '$old' -> '$new' ($test)"
     return
   fi
-  if make -C "$copy" --no-print-directory BUILD=build TEST_TIMEOUT="$timeout" \
+  if make -C "$copy" --no-print-directory BUILD=build KGL_COVERAGE=0 TEST_TIMEOUT="$timeout" \
     "build/sim/$test/seed1.pass" >> "$copy/build.out" 2>&1; then
     echo "SURVIVED $id $file:$line '$old' -> '$new' ($test)"
   elif grep -q '^TIMEOUT' "$log" 2>/dev/null; then

@@ -71,7 +71,7 @@ elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOME`.
 | `make target3` | target 3 at full length (1,000 snapshots per block, two weight sets) |
 | `make target4` | target 4 at full length (200,000 instants of flood) |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` (k-induction or bounded, each file states which) |
-| `make coverage` | every test again on seed 1 with line, branch and cover point coverage, against the 90% floor and the test plan's cover points |
+| `make coverage` | line, branch and cover point coverage of the seed-1 run of every test (the runs of `make test` when both run in one call), against the 90% floor and the test plan's cover points |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of the rows that name one |
 | `make synth` | synthesis of the full chip and slow-corner timing |
 | `make synth-unit KGL_UNIT=<unit>` | synthesis and slow-corner timing of one unit (`SYN_UNIT_BLOCKS`, `SYN_SAMPLE_WIDTH` and `SYN_MERGE_DEPTH` set its build) |
