@@ -8,6 +8,7 @@ JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
 
 RTL_F := rtl/kgl_rtl.f
 SIM_F := rtl/kgl_sim.f
@@ -85,6 +86,12 @@ elab_stamp = $(BUILD)/elab/$(call config_name,$(1)).ok
 LINT_STAMPS := $(foreach config,$(LINT_TOPS),$(call lint_stamp,$(config)))
 ELAB_STAMPS := $(foreach config,$(ELAB_TOPS),$(call elab_stamp,$(config)))
 LINT_ITEMS := $(foreach config,$(LINT_TOPS),$(call lint_stamp,$(config)):$(config))
+
+# Verible format of every RTL file, one lint item each
+FORMAT_FILES := $(sort $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.svh rtl/*/*.svh))
+format_stamp = $(BUILD)/lint/format/$(1).ok
+LINT_STAMPS += $(foreach file,$(FORMAT_FILES),$(call format_stamp,$(file)))
+LINT_ITEMS += $(foreach file,$(FORMAT_FILES),$(call format_stamp,$(file)):$(file))
 ELAB_ITEMS := $(foreach config,$(ELAB_TOPS),$(call elab_stamp,$(config)):$(config))
 
 # Tests: every unit test directory is one Verilator build of all its .sv
@@ -186,6 +193,12 @@ $(BUILD)/lint/%.ok: FORCE
 	  $(addprefix -G,$(call config_params,$(CONFIG_$*))) > $(@D)/$*.log 2>&1
 	@$(SLANG) -q -Werror -f $(SIM_F) --top $(call config_top,$(CONFIG_$*)) \
 	  $(foreach param,$(call config_params,$(CONFIG_$*)),-G $(param)) >> $(@D)/$*.log 2>&1
+	@touch $@
+
+# Verible format check of one RTL file
+$(BUILD)/lint/format/%.ok: FORCE
+	@mkdir -p $(@D)
+	@$(VERIBLE_FORMAT) --verify $* > $(BUILD)/lint/format/$*.log 2>&1
 	@touch $@
 
 # Yosys elaboration of one configuration

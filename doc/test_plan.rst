@@ -468,9 +468,13 @@ line and branch that no run reached.
 Exclusions
 ^^^^^^^^^^
 
-``dv/coverage/exclusions`` names each excluded range of lines with its reason.
-Ranges are given by line number, so they must be checked again when the file
-changes. The file holds 15 ranges (111 lines) of three kinds:
+``dv/coverage/exclusions`` names each excluded range of lines with a key and
+its reason. The key is the first eight hex digits of the SHA-1 of the lines of
+the range, each stripped of leading and trailing blanks and joined by
+newlines. When an edit moves or changes an excluded line, the key no longer
+matches and the coverage target fails, naming the key the lines give now.
+The range is then checked again and its numbers and key updated. The file
+holds 15 ranges (111 lines) of three kinds:
 
 * Constant functions that only compute a ``localparam`` (the macro choice of
   the two RAM wrappers and the reciprocal seed table of ``kgl_build_anger``).

@@ -2,6 +2,7 @@
 """Line, branch and cover point figures of rtl/ from merged Verilator data."""
 import argparse
 import collections
+import hashlib
 import os
 import re
 import sys
@@ -46,20 +47,42 @@ for data in args.data:
     if not os.path.isfile(data):
         fail("coverage data missing: " + data)
 
-# Exclusions, one range and reason per line
+
+
+def line_key(path, numbers):
+    """First 8 hex digits of the SHA-1 of the lines, each stripped of blanks."""
+    with open(path) as source:
+        text = source.read().split("\n")
+    if max(numbers) > len(text):
+        return "gone"
+    lines = "\n".join(text[number - 1].strip() for number in numbers)
+    return hashlib.sha1(lines.encode()).hexdigest()[:8]
+
+
+# Exclusions, one range, the key of its lines and a reason per line. A key
+# that no longer matches means the lines moved or changed, and the range must
+# be checked again before its key is updated.
 excluded = collections.defaultdict(set)
 with open(args.exclusions) as exclusions:
     for number, text in enumerate(exclusions, 1):
         text = text.split("#", 1)[0].strip()
         if not text:
             continue
-        fields = text.split(None, 2)
-        if len(fields) < 3 or not re.fullmatch(r"\d+(-\d+)?", fields[1]):
-            fail(f"{args.exclusions}:{number}: needs a file, a line range and a reason")
+        fields = text.split(None, 3)
+        if (len(fields) < 4 or not re.fullmatch(r"\d+(-\d+)?", fields[1])
+                or not re.fullmatch(r"[0-9a-f]{8}", fields[2])):
+            fail(f"{args.exclusions}:{number}: needs a file, a line range, a key and a reason")
             continue
         if not os.path.isfile(fields[0]):
             fail(f"{args.exclusions}:{number}: no file {fields[0]}")
-        excluded[fields[0]].update(expand(fields[1]))
+            continue
+        numbers = list(expand(fields[1]))
+        key = line_key(fields[0], numbers)
+        if key != fields[2]:
+            fail(f"{args.exclusions}:{number}: {fields[0]} {fields[1]} changed "
+                 f"(key {fields[2]}, the lines now give {key})")
+            continue
+        excluded[fields[0]].update(numbers)
 
 # Merged points, each source line and branch summed over instances
 lines = collections.defaultdict(int)

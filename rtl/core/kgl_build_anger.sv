@@ -229,7 +229,7 @@ module kgl_build_anger
   end
 
   // s5 normalisation, (v << 15) >> p covers both shift directions
-  assign mantissa_next    = RECIP_W'((WIDE_W'(sum_s4) << NORM_SHIFT) >> lead_s4);
+  assign mantissa_next = RECIP_W'((WIDE_W'(sum_s4) << NORM_SHIFT) >> lead_s4);
   assign numerator_x_wide = $signed(
       {{(WIDE_W - SUM_W) {numerator_x_s4[SUM_W-1]}}, numerator_x_s4} << NORM_SHIFT
   ) >>> lead_s4;

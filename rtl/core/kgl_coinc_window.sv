@@ -86,37 +86,37 @@ module kgl_coinc_window
   // Window array
   // Every array here is packed, because the entries are compared in parallel
   // and synthesis must see flops rather than infer a memory.
-  logic        [ENTRIES-1:0]               alive_q;
-  kgl_single_t [ENTRIES-1:0]               entry_single_q;
-  kgl_time_t   [ENTRIES-1:0]               entry_time;
-  logic        [ENTRIES-1:0]               entry_copy_q;
-  logic        [ENTRIES-1:0]               entry_wrap_q;
-  logic        [ENTRIES-1:0][ ENTRIES-1:0] earlier_mask_q;
-  partners_t   [ENTRIES-1:0]               earlier_count_q;
-  partners_t   [ENTRIES-1:0]               later_count_q;
-  logic        [ENTRIES-1:0]               best_earlier_valid_q;
-  logic        [ENTRIES-1:0][ INDEX_W-1:0] best_earlier_index_q;
-  logic        [ENTRIES-1:0][ENERGY_W-1:0] best_earlier_energy_q;
-  logic        [ENTRIES-1:0]               best_later_valid_q;
-  logic        [ENTRIES-1:0][ INDEX_W-1:0] best_later_index_q;
-  logic        [ENTRIES-1:0][ENERGY_W-1:0] best_later_energy_q;
-  logic        [ ENTRIES-1:0][ENERGY_W-1:0] entry_energy;
-  logic        [ ENTRIES-1:0][   SEQ_W-1:0] entry_seq;
+  logic        [ENTRIES-1:0]                              alive_q;
+  kgl_single_t [ENTRIES-1:0]                              entry_single_q;
+  kgl_time_t   [ENTRIES-1:0]                              entry_time;
+  logic        [ENTRIES-1:0]                              entry_copy_q;
+  logic        [ENTRIES-1:0]                              entry_wrap_q;
+  logic        [ENTRIES-1:0][   ENTRIES-1:0]              earlier_mask_q;
+  partners_t   [ENTRIES-1:0]                              earlier_count_q;
+  partners_t   [ENTRIES-1:0]                              later_count_q;
+  logic        [ENTRIES-1:0]                              best_earlier_valid_q;
+  logic        [ENTRIES-1:0][   INDEX_W-1:0]              best_earlier_index_q;
+  logic        [ENTRIES-1:0][  ENERGY_W-1:0]              best_earlier_energy_q;
+  logic        [ENTRIES-1:0]                              best_later_valid_q;
+  logic        [ENTRIES-1:0][   INDEX_W-1:0]              best_later_index_q;
+  logic        [ENTRIES-1:0][  ENERGY_W-1:0]              best_later_energy_q;
+  logic        [ENTRIES-1:0][  ENERGY_W-1:0]              entry_energy;
+  logic        [ENTRIES-1:0][     SEQ_W-1:0]              entry_seq;
 
-  logic        [   SEQ_W-1:0]               write_ptr_q;
-  logic        [   SEQ_W-1:0]               close_ptr_q;
-  logic        [   SEQ_W-1:0]               free_ptr_q;
-  logic        [ INDEX_W-1:0]               write_index;
-  logic        [ INDEX_W-1:0]               close_index;
-  logic        [ INDEX_W-1:0]               free_index;
-  logic                                     ring_full;
+  logic        [  SEQ_W-1:0]                              write_ptr_q;
+  logic        [  SEQ_W-1:0]                              close_ptr_q;
+  logic        [  SEQ_W-1:0]                              free_ptr_q;
+  logic        [INDEX_W-1:0]                              write_index;
+  logic        [INDEX_W-1:0]                              close_index;
+  logic        [INDEX_W-1:0]                              free_index;
+  logic                                                   ring_full;
 
   // Last entry of each block and kind, for the overflow rule
-  kgl_time_t   [KINDS-1:0][NUM_BLOCKS-1:0]               last_time_q;
-  logic        [KINDS-1:0][NUM_BLOCKS-1:0]               last_valid_q;
-  logic        [KINDS-1:0][NUM_BLOCKS-1:0][INDEX_W-1:0] last_index_q;
+  kgl_time_t   [  KINDS-1:0][NUM_BLOCKS-1:0]              last_time_q;
+  logic        [  KINDS-1:0][NUM_BLOCKS-1:0]              last_valid_q;
+  logic        [  KINDS-1:0][NUM_BLOCKS-1:0][INDEX_W-1:0] last_index_q;
 
-  kgl_time_t                                skid_last_time;
+  kgl_time_t                                              skid_last_time;
 
   assign skid_last_time = last_time_q[skid_kind][block_index_t'(skid_item.single.block)];
   assign write_index = write_ptr_q[INDEX_W-1:0];

@@ -58,12 +58,12 @@ results in `doc/timing.rst`. The C register header is
 The test command is `make lint test elab formal coverage mutants`, which
 `.ci/run` calls after installing what it needs. The tools are Verilator 5.052
 with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys with
-Bitwuzla, a C compiler and Python 3 with NumPy and SciPy. The Yosys
-elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOME`.
+Bitwuzla, `verible-verilog-format`, a C compiler and Python 3 with NumPy and
+SciPy. The Yosys elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOME`.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every unit and on `kgl_top` in the default build and four corners of the parameter sweep |
+| `make lint` | Verilator `-Wall` and slang on every unit and on `kgl_top` in the default build and four corners of the parameter sweep, and `verible-verilog-format --verify` on every file of `rtl/` |
 | `make test` | wrapper, merge and coincidence unit tests, the lane tests, the top-level tests on two seeds, the C model and generator self-tests, and the target 1 measurement |
 | `make elab` | Yosys elaboration of every unit and of `kgl_top` with latch, loop and driver checks |
 | `make target1` | target 1 on the lane against the NumPy/SciPy model |
