@@ -128,6 +128,11 @@ RUN_STAMPS := $(foreach test,$(notdir $(TESTS)),\
 RUN_ITEMS := $(foreach test,$(notdir $(TESTS)),\
   $(foreach seed,$(call test_seeds,$(test)),$(BUILD)/sim/$(test)/seed$(seed).pass:$(call test_top,$(test))/seed=$(seed)))
 RUN_STAMPS += $(foreach check,$(MODEL_CHECKS),$(BUILD)/sim/$(check).pass)
+
+# The top-level runs are asked for first, so their builds, the longest, start
+# first and the unit builds fill the gaps
+longest_first = $(filter $(foreach test,$(TOP_TESTS),$(BUILD)/sim/$(test)/%),$(1)) \
+  $(filter-out $(foreach test,$(TOP_TESTS),$(BUILD)/sim/$(test)/%),$(1))
 RUN_ITEMS += $(foreach check,$(MODEL_CHECKS),$(BUILD)/sim/$(check).pass:$(check))
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
@@ -180,7 +185,8 @@ elab:
 test-runs:
 	@mkdir -p $(BUILD)/sim
 	@rm -f $(RUN_STAMPS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(RUN_STAMPS) > $(BUILD)/test.log 2>&1 || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(call longest_first,$(RUN_STAMPS)) \
+	  > $(BUILD)/test.log 2>&1 || true
 
 test: test-runs
 	@$(call summarize,test,$(RUN_ITEMS),%d passed$(comma) %d failed)
@@ -317,7 +323,8 @@ coverage: $(if $(filter test,$(MAKECMDGOALS)),test-runs)
 	@rm -f $(COVERAGE_MERGED)
 	@$(if $(filter test,$(MAKECMDGOALS)),: > $(BUILD)/coverage.log,\
 	  rm -f $(COVERAGE_STAMPS) $(COVERAGE_DATA); \
-	  $(MAKE) --no-print-directory -k -j$(JOBS) $(COVERAGE_STAMPS) > $(BUILD)/coverage.log 2>&1 || true)
+	  $(MAKE) --no-print-directory -k -j$(JOBS) $(call longest_first,$(COVERAGE_STAMPS)) \
+	    > $(BUILD)/coverage.log 2>&1 || true)
 	@status=0; \
 	{ $(call summarize,coverage-runs,$(COVERAGE_ITEMS),coverage runs: %d passed$(comma) %d failed); } \
 	  || status=1; \

@@ -59,7 +59,9 @@ export timeout=${MUTANT_TIMEOUT:-1200}
 wanted=" $* "
 selected=" ${MUTANT_TESTS:-} "
 : > "$work/waiting.txt"
-grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind old new test; do
+# Proofs and top-level rows, the longest, start first
+grep -v '^#' "$table" | awk -F'\t' '{ print ($7 ~ /^(sby:|kgl_top_)/ ? 0 : 1) "\t" $0 }' \
+  | sort -s -k1,1n | cut -f2- | while IFS=$'\t' read -r id file line kind old new test; do
   if [ $# -gt 0 ] && [[ "$wanted" != *" $id "* ]]; then continue; fi
   if [ -n "${MUTANT_TESTS:-}" ] && [[ "$test" != sby:* ]] && [[ "$selected" != *" $test "* ]]; then
     echo "NOT-RUN $id test not passing yet: $test" >> "$work/waiting.txt"
