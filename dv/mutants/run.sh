@@ -35,12 +35,12 @@ run_one() {
   fi
   OLD="$old" NEW="$new" LINE="$line" perl -i -pe \
     'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
-  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 "simv-$test" \
+  if ! make -C "$copy" --no-print-directory BUILD=build JOBS=2 KGL_COVERAGE=0 "simv-$test" \
     > "$copy/build.out" 2>&1; then
     echo "NOT-RUN $id build error: $file:$line '$old' -> '$new' ($test)"
     return
   fi
-  if make -C "$copy" --no-print-directory BUILD=build TEST_TIMEOUT="$timeout" \
+  if make -C "$copy" --no-print-directory BUILD=build KGL_COVERAGE=0 TEST_TIMEOUT="$timeout" \
     "build/sim/$test/seed1.pass" >> "$copy/build.out" 2>&1; then
     echo "SURVIVED $id $file:$line '$old' -> '$new' ($test)"
   elif grep -q '^TIMEOUT' "$log" 2>/dev/null; then
@@ -59,7 +59,9 @@ export timeout=${MUTANT_TIMEOUT:-1200}
 wanted=" $* "
 selected=" ${MUTANT_TESTS:-} "
 : > "$work/waiting.txt"
-grep -v '^#' "$table" | while IFS=$'\t' read -r id file line kind old new test; do
+# Proofs and top-level rows, the longest, start first
+grep -v '^#' "$table" | awk -F'\t' '{ print ($7 ~ /^(sby:|kgl_top_)/ ? 0 : 1) "\t" $0 }' \
+  | sort -s -k1,1n | cut -f2- | while IFS=$'\t' read -r id file line kind old new test; do
   if [ $# -gt 0 ] && [[ "$wanted" != *" $id "* ]]; then continue; fi
   if [ -n "${MUTANT_TESTS:-}" ] && [[ "$test" != sby:* ]] && [[ "$selected" != *" $test "* ]]; then
     echo "NOT-RUN $id test not passing yet: $test" >> "$work/waiting.txt"

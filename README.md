@@ -58,12 +58,12 @@ results in `doc/timing.rst`. The C register header is
 The test command is `make lint test elab formal coverage mutants`, which
 `.ci/run` calls after installing what it needs. The tools are Verilator 5.052
 with `verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys with
-Bitwuzla, a C compiler and Python 3 with NumPy and SciPy. The Yosys
-elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOME`.
+Bitwuzla, `verible-verilog-format`, a C compiler and Python 3 with NumPy and
+SciPy. The Yosys elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOME`.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every unit and on `kgl_top` in the default build and four corners of the parameter sweep |
+| `make lint` | Verilator `-Wall` and slang on every unit and on `kgl_top` in the default build and four corners of the parameter sweep, and `verible-verilog-format --verify` on every file of `rtl/` |
 | `make test` | wrapper, merge and coincidence unit tests, the lane tests, the top-level tests on two seeds, the C model and generator self-tests, and the target 1 measurement |
 | `make elab` | Yosys elaboration of every unit and of `kgl_top` with latch, loop and driver checks |
 | `make target1` | target 1 on the lane against the NumPy/SciPy model |
@@ -71,7 +71,7 @@ elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOME`.
 | `make target3` | target 3 at full length (1,000 snapshots per block, two weight sets) |
 | `make target4` | target 4 at full length (200,000 instants of flood) |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` (k-induction or bounded, each file states which) |
-| `make coverage` | every test again on seed 1 with line, branch and cover point coverage, against the 90% floor and the test plan's cover points |
+| `make coverage` | line, branch and cover point coverage of the seed-1 run of every test (the runs of `make test` when both run in one call), against the 90% floor and the test plan's cover points |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of the rows that name one |
 | `make synth` | synthesis of the full chip and slow-corner timing |
 | `make synth-unit KGL_UNIT=<unit>` | synthesis and slow-corner timing of one unit (`SYN_UNIT_BLOCKS`, `SYN_SAMPLE_WIDTH` and `SYN_MERGE_DEPTH` set its build) |
