@@ -68,6 +68,8 @@ module tb_kgl_top #(
   `KGL_TOP_TEST(kgl_top_long_stall)
   `KGL_TOP_TEST(kgl_top_overload)
   `KGL_TOP_TEST(kgl_top_late)
+  `KGL_TOP_TEST(kgl_top_reset_stall)
+  `KGL_TOP_TEST(kgl_top_relock)
 
   // Every test starts at time 0, so none has started by now when the name is unknown
   initial begin

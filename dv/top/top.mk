@@ -64,6 +64,8 @@ $(eval $(call top_test,kgl_top_coinc_loss,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_long_stall,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_overload,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_late,32 16 512,1 2))
+$(eval $(call top_test,kgl_top_reset_stall,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_relock,16 14 128,1 2))
 
 # One build per configuration
 TOP_BUILDS := $(addprefix top_,$(sort $(TOP_CONFIGS_BUILT)))
