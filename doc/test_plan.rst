@@ -150,6 +150,28 @@ Tests
        refills about 0.6 tokens per pulse, so it must lose singles to
        admission, and a coarse offset of -37/64 sample.
      - 8 (apply), R6
+   * - ``kgl_top_reset_stall``
+     - 16, 14, 128
+     - Reset under random backpressure at a moment when a packet has had at
+       least one beat taken, ``tvalid`` is high and ``tready`` is low. The
+       sink then stays stalled. A ``TIME_LO`` read (which must return 0), a
+       ``STATUS`` read (idle, nothing pending) and a write start in the first
+       cycle after reset, with overrange codes on every lane in that cycle.
+       ``tvalid`` must stay low for 3,000 cycles, every register must read
+       its reset value, and a full run afterwards must meet the identity.
+     -
+   * - ``kgl_top_relock``
+     - 16, 14, 128
+     - Frames every 64 instants, so a commit starts at the next boundary. In
+       four rounds block 6 gets one pulse, and while its single is in
+       flight the lane is held invalid from 12 instants before the start
+       step, the commit is written 8 instants before it, and the lane locks
+       again one instant before the step, in the step cycle, one instant
+       after it and four instants after it. Once the model and the chip have
+       both finished the commit, the block's dead time, tag errors, drain
+       losses, status and ``COMMIT`` are compared with the model, and the
+       stream, the counters and the identity at the end.
+     -
    * - ``kgl_top_pairs``
      - 16, 14, 128
      - Back-to-back pairs between random blocks under all pairs, kill all (with
@@ -467,7 +489,7 @@ Cover points
    * - every ``pslverr`` case of the register section
      - ``kgl_top_reset``, ``kgl_top_static``
    * - reset with a packet in flight and ``tready`` low
-     - ``kgl_top_reset``
+     - ``kgl_top_reset_stall``
    * - lane skew of 0, 1, 2 and 3 cycles
      - ``kgl_top_time``, ``kgl_top_static``
    * - sync accepted, ignored in a run, ignored with singles in flight
@@ -596,7 +618,7 @@ coverage run hit the property.
      - ``kgl_top_reset``
    * - ``kgl_top_cov.c_reset_in_packet_stalled``
      - reset with a packet in flight and ``tready`` low
-     - not hit
+     - ``kgl_top_reset_stall``
    * - ``kgl_top_cov.c_lane_skew_0`` to ``c_lane_skew_3``
      - lane skew of 0, 1, 2 and 3 cycles against lane 0
      - ``kgl_top_static``, ``kgl_top_time``
