@@ -18,6 +18,7 @@ struct rng {
 struct pending {
     double t;
     long pair;
+    int shape;
 };
 
 struct pulse {
@@ -25,6 +26,8 @@ struct pulse {
     double scale;
     double weight[KGL_WG_CHANNELS];
     int started;
+    double tau_rise;
+    double rise_step;
     double decay_term;
     double rise_term;
 };
@@ -484,6 +487,23 @@ static int set_burst(struct kgl_wg_config *config, char **field, int count)
     return 0;
 }
 
+/* block:t0:amplitude:tau_rise:x:y */
+static int set_pulse(struct kgl_wg_config *config, char **field, int count)
+{
+    struct kgl_wg_pulse *pulse = &config->pulse[config->pulse_count];
+    long block;
+
+    if (count != 6 || config->pulse_count == KGL_WG_MAX_PULSES || !parse_integer(field[0], &block))
+        return -1;
+    if (!parse_number(field[1], &pulse->t0) || !parse_number(field[2], &pulse->amplitude) ||
+        !parse_number(field[3], &pulse->tau_rise) || !parse_number(field[4], &pulse->x) ||
+        !parse_number(field[5], &pulse->y))
+        return -1;
+    pulse->block = (int)block;
+    config->pulse_count++;
+    return 0;
+}
+
 static int set_fault(struct kgl_wg_config *config, const char *key, char **field, int count)
 {
     long value[4];
@@ -550,7 +570,8 @@ int kgl_wavegen_option(struct kgl_wg_config *config, const char *text)
         strcmp(buffer, "pair") == 0 || strcmp(buffer, "drift") == 0 ||
         strcmp(buffer, "overrange") == 0 || strcmp(buffer, "pair_time") == 0 ||
         strcmp(buffer, "tag_error") == 0 || strcmp(buffer, "stuck") == 0 ||
-        strcmp(buffer, "follow_gap") == 0 || strcmp(buffer, "pair_burst") == 0) {
+        strcmp(buffer, "follow_gap") == 0 || strcmp(buffer, "pair_burst") == 0 ||
+        strcmp(buffer, "pulse") == 0) {
         count = split_fields(value, field, KGL_WG_MAX_AMPLITUDES + 1);
         if (count < 0)
             return -1;
@@ -576,6 +597,8 @@ int kgl_wavegen_option(struct kgl_wg_config *config, const char *text)
             return -1;
         if (strcmp(buffer, "pair_burst") == 0)
             return set_burst(config, field, count);
+        if (strcmp(buffer, "pulse") == 0)
+            return set_pulse(config, field, count);
         return set_fault(config, buffer, field, count);
     }
 
@@ -774,6 +797,14 @@ int kgl_wavegen_validate(const struct kgl_wg_config *config, char *message, size
             burst->first + 2 * burst->count > blocks || fabs(burst->delta) > KGL_WG_MAX_PAIR_TIME)
             return fail(message, size, "bad pair burst");
     }
+    for (i = 0; i < config->pulse_count; i++) {
+        const struct kgl_wg_pulse *pulse = &config->pulse[i];
+
+        if (pulse->block < 0 || pulse->block >= blocks || pulse->t0 < 0.0 || pulse->amplitude < 0.0 ||
+            !(pulse->tau_rise > 0.0 && pulse->tau_rise < config->tau_decay) ||
+            pulse->x < 0.0 || pulse->x > 1.0 || pulse->y < 0.0 || pulse->y > 1.0)
+            return fail(message, size, "bad placed pulse");
+    }
     for (i = 0; i < config->tag_error_count; i++)
         if (config->tag_error[i].lane < 0 || config->tag_error[i].lane >= blocks)
             return fail(message, size, "tag error on a missing lane");
@@ -786,6 +817,14 @@ int kgl_wavegen_validate(const struct kgl_wg_config *config, char *message, size
 }
 
 /* Pulse shape */
+
+/* Peak of exp(-t/decay) - exp(-t/rise), so amplitudes are peak heights */
+static double peak_of(double rise, double decay)
+{
+    double peak_time = decay * rise / (decay - rise) * wg_log(decay / rise);
+
+    return wg_exp(-peak_time / decay) - wg_exp(-peak_time / rise);
+}
 
 double kgl_wavegen_shape(const struct kgl_wg *generator, double t)
 {
@@ -810,7 +849,7 @@ static void *grow(void *array, size_t *capacity, size_t element)
     return resized;
 }
 
-static void insert_pending(struct block *block, double t, long pair)
+static void insert_pending(struct block *block, double t, long pair, int shape)
 {
     size_t position;
 
@@ -831,6 +870,7 @@ static void insert_pending(struct block *block, double t, long pair)
     }
     block->pending[position].t = t;
     block->pending[position].pair = pair;
+    block->pending[position].shape = shape;
     block->pending_count++;
 }
 
@@ -886,6 +926,7 @@ static void schedule(struct kgl_wg *generator, int index, const struct pending *
     struct block *block = &generator->block[index];
     struct kgl_wg_truth *truth;
     struct pulse *pulse;
+    const struct kgl_wg_pulse *placed = NULL;
     double earliest = block->last_t0 + generator->config.resolution[index];
     double x;
     double y;
@@ -910,8 +951,15 @@ static void schedule(struct kgl_wg *generator, int index, const struct pending *
     truth->pair = arrival->pair;
     truth->moved = arrival->t < earliest;
     truth->t0 = truth->moved ? earliest : arrival->t;
-    truth->amplitude = draw_fraction(generator, block) * block->full_scale;
-    draw_position(generator, block, &x, &y);
+    if (arrival->shape >= 0) {
+        placed = &generator->config.pulse[arrival->shape];
+        truth->amplitude = placed->amplitude * block->full_scale;
+        x = placed->x;
+        y = placed->y;
+    } else {
+        truth->amplitude = draw_fraction(generator, block) * block->full_scale;
+        draw_position(generator, block, &x, &y);
+    }
     truth->x = x;
     truth->y = y;
     truth->weight[0] = (1.0 - x) * (1.0 - y);
@@ -923,8 +971,16 @@ static void schedule(struct kgl_wg *generator, int index, const struct pending *
     block->last_t0 = truth->t0;
 
     pulse->t0 = truth->t0;
-    pulse->scale = truth->amplitude / generator->peak_norm;
     pulse->started = 0;
+    if (placed != NULL) {
+        pulse->tau_rise = placed->tau_rise;
+        pulse->rise_step = wg_exp(-1.0 / placed->tau_rise);
+        pulse->scale = truth->amplitude / peak_of(placed->tau_rise, generator->config.tau_decay);
+    } else {
+        pulse->tau_rise = generator->config.tau_rise;
+        pulse->rise_step = generator->rise_step;
+        pulse->scale = truth->amplitude / generator->peak_norm;
+    }
     memcpy(pulse->weight, truth->weight, sizeof(pulse->weight));
 }
 
@@ -972,8 +1028,8 @@ static void add_pair(struct kgl_wg *generator)
         b = pair_block_at(config, b);
     }
     delta = config->pair_time_min + (config->pair_time_max - config->pair_time_min) * rng_uniform(rng);
-    insert_pending(&generator->block[a], generator->next_pair, generator->next_pair_id);
-    insert_pending(&generator->block[b], generator->next_pair + delta, generator->next_pair_id);
+    insert_pending(&generator->block[a], generator->next_pair, generator->next_pair_id, -1);
+    insert_pending(&generator->block[b], generator->next_pair + delta, generator->next_pair_id, -1);
     generator->next_pair_id++;
 }
 
@@ -987,7 +1043,7 @@ static void add_follower(struct kgl_wg *generator, struct block *block, int inde
     if (config->follow[index] <= 0.0 || rng_uniform(&block->follow) >= config->follow[index])
         return;
     gap = config->follow_min + (config->follow_max - config->follow_min) * rng_uniform(&block->follow);
-    insert_pending(block, block->next_arrival + gap, -1);
+    insert_pending(block, block->next_arrival + gap, -1, -1);
 }
 
 /* Generates arrivals chunk by chunk until every pulse that can start at or
@@ -1005,7 +1061,7 @@ static void advance(struct kgl_wg *generator, double instant)
             struct block *block = &generator->block[i];
 
             while (block->next_arrival < end) {
-                insert_pending(block, block->next_arrival, -1);
+                insert_pending(block, block->next_arrival, -1, -1);
                 add_follower(generator, block, i);
                 next_arrival(generator, block, i);
             }
@@ -1028,8 +1084,8 @@ static void advance(struct kgl_wg *generator, double instant)
     }
 }
 
-/* Pairs placed at fixed times, for example across a wrap of the time base */
-static void add_bursts(struct kgl_wg *generator)
+/* Pairs and pulses placed at fixed times, for example across a wrap of the time base */
+static void add_placed(struct kgl_wg *generator)
 {
     const struct kgl_wg_config *config = &generator->config;
     int i;
@@ -1041,12 +1097,14 @@ static void add_bursts(struct kgl_wg *generator)
         for (k = 0; k < burst->count; k++) {
             double t = burst->t0 + k;
 
-            insert_pending(&generator->block[burst->first + 2 * k], t, generator->next_pair_id);
+            insert_pending(&generator->block[burst->first + 2 * k], t, generator->next_pair_id, -1);
             insert_pending(&generator->block[burst->first + 2 * k + 1], t + burst->delta,
-                           generator->next_pair_id);
+                           generator->next_pair_id, -1);
             generator->next_pair_id++;
         }
     }
+    for (i = 0; i < config->pulse_count; i++)
+        insert_pending(&generator->block[config->pulse[i].block], config->pulse[i].t0, -1, i);
 }
 
 /* Run */
@@ -1054,9 +1112,6 @@ static void add_bursts(struct kgl_wg *generator)
 struct kgl_wg *kgl_wavegen_new(const struct kgl_wg_config *config)
 {
     struct kgl_wg *generator;
-    double rise;
-    double decay;
-    double peak_time;
     int i;
     int c;
 
@@ -1071,13 +1126,10 @@ struct kgl_wg *kgl_wavegen_new(const struct kgl_wg_config *config)
         if (generator->config.pedestal[i] < 0)
             generator->config.pedestal[i] = default_pedestal(config->sample_width, i);
 
-    rise = config->tau_rise;
-    decay = config->tau_decay;
-    peak_time = decay * rise / (decay - rise) * wg_log(decay / rise);
-    generator->peak_norm = wg_exp(-peak_time / decay) - wg_exp(-peak_time / rise);
-    generator->decay_step = wg_exp(-1.0 / decay);
-    generator->rise_step = wg_exp(-1.0 / rise);
-    generator->cutoff = 40.0 * decay;
+    generator->peak_norm = peak_of(config->tau_rise, config->tau_decay);
+    generator->decay_step = wg_exp(-1.0 / config->tau_decay);
+    generator->rise_step = wg_exp(-1.0 / config->tau_rise);
+    generator->cutoff = 40.0 * config->tau_decay;
     generator->code_max = (1 << config->sample_width) - 1;
     generator->margin = 1.0;
     if (config->pair_mode != KGL_WG_PAIR_NONE)
@@ -1110,7 +1162,7 @@ struct kgl_wg *kgl_wavegen_new(const struct kgl_wg_config *config)
         rng_seed(&generator->block[i].follow, config->seed, 3 * KGL_WG_MAX_BLOCKS + 1 + (uint64_t)i);
     rng_seed(&generator->pair_rng, config->seed, 3 * KGL_WG_MAX_BLOCKS);
     next_pair(generator);
-    add_bursts(generator);
+    add_placed(generator);
     return generator;
 }
 
@@ -1161,12 +1213,12 @@ static void sample_instant(struct kgl_wg *generator)
 
             if (!pulse->started) {
                 pulse->decay_term = wg_exp(-(now - pulse->t0) / config->tau_decay);
-                pulse->rise_term = wg_exp(-(now - pulse->t0) / config->tau_rise);
+                pulse->rise_term = wg_exp(-(now - pulse->t0) / pulse->tau_rise);
                 pulse->started = 1;
             }
             value = pulse->scale * (pulse->decay_term - pulse->rise_term);
             pulse->decay_term *= generator->decay_step;
-            pulse->rise_term *= generator->rise_step;
+            pulse->rise_term *= pulse->rise_step;
 
             for (c = 0; c < KGL_WG_CHANNELS; c++)
                 level[c] += value * pulse->weight[c];

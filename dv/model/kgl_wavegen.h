@@ -17,6 +17,7 @@ extern "C" {
 #define KGL_WG_SAMPLE_RATE 112.5e6
 #define KGL_WG_MAX_PAIR_TIME 1024.0
 #define KGL_WG_MAX_BURSTS 4
+#define KGL_WG_MAX_PULSES 32
 
 enum kgl_wg_amplitude_mode {
     KGL_WG_AMPLITUDE_UNIFORM,
@@ -53,6 +54,16 @@ struct kgl_wg_burst {
     int count;
     double delta;
     int first;
+};
+
+/* One pulse at a fixed time, with its own amplitude, rise time and position */
+struct kgl_wg_pulse {
+    int block;
+    double t0;
+    double amplitude;
+    double tau_rise;
+    double x;
+    double y;
 };
 
 struct kgl_wg_stuck {
@@ -108,6 +119,9 @@ struct kgl_wg_config {
 
     int burst_count;
     struct kgl_wg_burst burst[KGL_WG_MAX_BURSTS];
+
+    int pulse_count;
+    struct kgl_wg_pulse pulse[KGL_WG_MAX_PULSES];
 
     /* second pulse on the same block, inside the pulse-pair resolution */
     double follow[KGL_WG_MAX_BLOCKS];

@@ -553,6 +553,43 @@ static void check_burst(void)
     kgl_wavegen_free(generator);
 }
 
+/* a placed pulse on channel 1 of block 3, with its own rise time and height */
+static void check_placed(void)
+{
+    const char *option[] = {"blocks=4", "sigma=0", "rate=0", "pulse=3:500.25:0.5:2.0:1:0"};
+    struct kgl_wg *generator = build("poisson_8m", option, 4);
+    const struct kgl_wg_truth *truth;
+    int codes[KGL_WG_MAX_CHANNELS];
+    double peak_time = 4.5 * 2.0 / 2.5 * log(4.5 / 2.0);
+    double peak = exp(-peak_time / 4.5) - exp(-peak_time / 2.0);
+    double worst = 0.0;
+    long instant;
+
+    if (generator == NULL) {
+        report("placed: run created", 0.0, "", 0);
+        return;
+    }
+    for (instant = 0; instant < 520; instant++) {
+        double t = (double)instant - 500.25;
+        double expected = 0.0;
+
+        run_instants(generator, 1);
+        if (t > 0.0)
+            expected = (exp(-t / 4.5) - exp(-t / 2.0)) / peak;
+        kgl_wavegen_codes(generator, (uint64_t)instant, codes);
+        truth = kgl_wavegen_truth_at(generator, 0);
+        if (truth != NULL)
+            expected *= truth->amplitude;
+        if (fabs(codes[13] - kgl_wavegen_config_of(generator)->pedestal[13] - expected) > worst)
+            worst = fabs(codes[13] - kgl_wavegen_config_of(generator)->pedestal[13] - expected);
+    }
+    truth = kgl_wavegen_truth_at(generator, 0);
+    report("placed: pulses", (double)kgl_wavegen_truth_count(generator), "1",
+           kgl_wavegen_truth_count(generator) == 1 && truth->block == 3 && truth->t0 == 500.25);
+    report("placed: largest code error (codes)", worst, "<= 0.5", worst <= 0.5 + 1e-9);
+    kgl_wavegen_free(generator);
+}
+
 static int self_check(void)
 {
     const char *pileup_option[] = {"blocks=4"};
@@ -570,6 +607,7 @@ static int self_check(void)
     check_lanes();
     check_pair_mask_and_follow();
     check_burst();
+    check_placed();
     printf("%d failed\n", failures);
     return failures != 0;
 }
