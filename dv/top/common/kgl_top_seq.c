@@ -56,6 +56,7 @@ struct knobs {
     int gap;
     int double_mwd;
     int cft_delay;
+    int cft_fraction;
     int baseline_log;
     int arrival_threshold;
     int channel_threshold;
@@ -103,6 +104,7 @@ static void default_knobs(void)
     knob.trap_length = 16;
     knob.gap = 4;
     knob.cft_delay = 2;
+    knob.cft_fraction = CFT_FRACTION;
     knob.baseline_log = 2;
     knob.arrival_threshold = 400;
     knob.channel_threshold = 64;
@@ -262,7 +264,7 @@ static uint32_t cft_value(void)
     uint32_t value = 0;
 
     value = kgl_put32(value, KGL_CFT_D_MASK, KGL_CFT_D_SHIFT, (uint32_t)k->cft_delay);
-    value = kgl_put32(value, KGL_CFT_K_MASK, KGL_CFT_K_SHIFT, CFT_FRACTION);
+    value = kgl_put32(value, KGL_CFT_K_MASK, KGL_CFT_K_SHIFT, (uint32_t)k->cft_fraction);
     value = kgl_put32(value, KGL_CFT_WALK_SHIFT_MASK, KGL_CFT_WALK_SHIFT_SHIFT,
                       (uint32_t)(WALK_SHIFT_AT_14_BITS + k->width - 14));
     return value;
@@ -696,6 +698,8 @@ int kgl_seq_set(const char *key, int value)
         k->double_mwd = value;
     else if (strcmp(key, "cft_delay") == 0)
         k->cft_delay = value;
+    else if (strcmp(key, "cft_fraction") == 0)
+        k->cft_fraction = value;
     else if (strcmp(key, "baseline") == 0)
         k->baseline_log = value;
     else if (strcmp(key, "arrival_threshold") == 0)
@@ -946,6 +950,8 @@ int kgl_seq_global_address(const char *name)
         return (int)KGL_REG_COMMIT;
     if (strcmp(name, "frame_period") == 0)
         return (int)KGL_REG_FRAME_PERIOD;
+    if (strcmp(name, "table_addr") == 0)
+        return (int)KGL_REG_TABLE_ADDR;
     if (strcmp(name, "table_data") == 0)
         return (int)KGL_REG_TABLE_DATA;
     return -1;
