@@ -66,6 +66,7 @@ module tb_kgl_top #(
   `KGL_TOP_TEST(kgl_top_counters)
   `KGL_TOP_TEST(kgl_top_coinc_loss)
   `KGL_TOP_TEST(kgl_top_long_stall)
+  `KGL_TOP_TEST(kgl_top_window_overflow)
 
   // Every test starts at time 0, so none has started by now when the name is unknown
   initial begin

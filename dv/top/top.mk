@@ -62,6 +62,7 @@ $(eval $(call top_test,kgl_top_reconfig,32 12 64,1))
 $(eval $(call top_test,kgl_top_counters,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_coinc_loss,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_long_stall,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_window_overflow,16 14 128,1 2))
 
 # One build per configuration
 TOP_BUILDS := $(addprefix top_,$(sort $(TOP_CONFIGS_BUILT)))
