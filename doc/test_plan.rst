@@ -198,6 +198,19 @@ Tests
        singles-list entries and snapshots must be dropped and reconciled,
        no single may be lost to buffer space, and the identity must hold.
      - 4
+   * - ``kgl_top_window_overflow``
+     - 16, 14, 128
+     - Four events on block 0, each a slow pulse (rise 2.0 samples), a small
+       pulse below the arrival threshold 16 samples later and a fast pulse
+       8.5 samples after that, with d = 8, K = 128, ``m1`` = 6 and
+       ``WINDOW`` at 255. Walk entries and fine offsets (crystals chosen
+       through the position table) sit at their limits, so the two singles
+       of an event come 497/64 sample apart and the second one overflows.
+       Blocks 1 and 2 pair with the first single, block 3 with the second.
+       All pairs on seed 1, kill all on seed 2. Records and every counter
+       must equal the model, which must count overflows, and the identity
+       must hold with the small pulses left out.
+     -
    * - ``kgl_top_holdoff32``
      - 32, 16, 512
      - 32 blocks at the longest hold-off (192 instants) with pairs: no single
@@ -452,6 +465,8 @@ Cover points
      - ``kgl_top_long_stall``
    * - delay line full, bursts of every block inside one prompt window
      - ``kgl_top_coinc_loss``
+   * - window overflow, two singles of one block within 2 x ``WINDOW``
+     - ``kgl_top_window_overflow``
    * - singles-list entry dropped at the egress
      - ``kgl_top_target2``
    * - disabled crystal, hit with a negative channel energy
@@ -768,8 +783,9 @@ these:
      - ``QUANTUM`` and a block weight written as 0
    * - ``WINDOW_OVERFLOWS``
      - ``kgl_ctrl_counters`` line 270
-     - two singles of one block within 2 x ``WINDOW``, which no legal
-       setting gives with the generator's pulses (see below)
+     - two singles of one block within 2 x ``WINDOW``, which only
+       ``kgl_top_window_overflow`` gives (see below). That test is newer than
+       the figures here
    * - lock found again before a timed drain shows
      - ``kgl_hitdet`` lines 524-528
      - a tag error that starts a timed drain, with the lock back within two
@@ -787,12 +803,23 @@ these:
 
 ``WINDOW_OVERFLOWS`` counts a single that comes within 2 x ``WINDOW`` (at
 most 510/64 sample) of its block's previous single. Hits of one block open at
-least 24 instants apart, and the walk and fine offsets can bring two singles
-at most 510/64 sample closer than that. The crossing could bring them closer
-still, but with the generator's pulses it lies at about the same place after every
-arrival, so consecutive singles of a block stay more than 1,000/64 sample apart.
-``kgl_top_coinc_loss`` sends bursts of every block inside one prompt window
-at 45 M singles/s and checks that the counter stays at the model's 0.
+least 24 instants apart (1,536/64 sample), and the walk and fine offsets can
+bring two singles at most 510/64 sample closer than that, so the crossings
+must make up at least another 516/64. A crossing at instant ``n`` needs
+``y[n - d] > 0``, and a lone pulse of the generator gives its first nonzero
+``y`` at most 2 instants before its arrival, because ``A`` peaks within two
+instants of the start. With the search ending at ``a + d + 3``, a lone pulse
+crosses between 321/64 and 704/64 sample after its arrival at d = 8, and two
+lone pulses differ by at most 383/64. On the model, rise times of 0.05 to
+4.4 samples, heights of 5% to 95%, K from 8 to 255 and arrival thresholds
+from 50 to 6,400 (``m1`` = 12) gave 333/64 to 704/64, so no two singles of
+lone pulses came closer than 751/64 sample. A small pulse below the arrival
+threshold, at least 8 instants before a fast pulse, raises ``y`` d instants
+ahead of it. That pulse then crosses in its own arrival instant, 8 to 9
+instants earlier than alone.
+``kgl_top_window_overflow`` uses this, and ``kgl_top_coinc_loss`` checks
+that bursts of every block at 45 M singles/s leave the counter at the
+model's 0.
 
 The coverage builds took 8,300 s of wall time in all (40 s for a small unit
 to 1,224 s for the 32-block top level) and the runs 920 s, two at a time on

@@ -127,12 +127,15 @@ built yet.
   low, and a commit reaching a lane while that block has a single in the
   buffer. No test fills the singles buffer (`BUFFER_FULL_DROP`) or makes a
   block reach its `RESERVED` or `CAP`.
-- `WINDOW_OVERFLOWS` never counts at the top level, because two singles of
-  one block stay more than 2 x `WINDOW` apart with every legal setting and
-  the generator's pulses (see the coverage section of `doc/test_plan.rst`).
-  `kgl_top_coinc_loss` checks that bursts of every block inside one prompt
-  window leave it at 0, and `tb_kgl_coinc` makes the coincidence unit count
-  it.
+- `WINDOW_OVERFLOWS` counts at the top level only in
+  `kgl_top_window_overflow`, where a small pulse below the arrival threshold,
+  8.5 samples ahead of a fast pulse, moves that pulse's CFT crossing back to its
+  arrival instant. Lone pulses of the generator cross 5 to 11 instants after
+  their arrival at d = 8, so they never overflow a window (see the coverage
+  section of `doc/test_plan.rst`). The Delayed window section of the
+  specification says pulses of one shape never overflow, which does not hold
+  when such a small pulse comes first. The coverage figures above predate
+  this test.
 - The planted faults M05, M06, M26 and M31 are proved equivalent by
   k-induction on SymbiYosys miters of a gold and a gate copy
   (`dv/formal/equiv/`), not by eqy or mcy as the requirements name. eqy
