@@ -589,11 +589,16 @@ single per block and input stream, so the delayed processor keeps originals
 and copies apart. A single is alive until the progress passes its time plus
 ``2*WINDOW``, when every pair it can be part of is decided. A single that finds its block's entry still alive counts one
 in ``WINDOW_OVERFLOWS`` and takes part in no pair. An overflow needs two
-singles of one block less than ``2*WINDOW`` (at most 510/64 sample) apart.
-Their arrivals are at least 24 instants apart, and the walk and fine offsets
-at their limits bring the two times at most 8 samples closer, so pulses of one
-shape never overflow a window. Only pulses whose CFT crossing moves by more
-than 8 instants against their arrival can. The delay line overflows only when
+singles of one block at most ``2*WINDOW`` (510/64 sample) apart. Their
+arrivals are at least 24 instants apart, and the walk and fine offsets at
+their limits bring the two times at most 510/64 sample closer, so their
+crossings must move by more than 8 instants against their arrivals. A
+crossing at ``n`` needs ``y[n - d] > 0``, which a lone pulse gives no earlier
+than 2 instants before its arrival, and the search ends at ``a + d + 3``, so
+lone pulses never overflow a window. A pulse below the arrival threshold that
+comes shortly before a larger one raises ``y`` ahead of it and can move that
+pulse's crossing back to its arrival instant, which lets a window overflow
+with legal settings. The delay line overflows only when
 more than 256 singles fall within ``DELAY`` samples, which at a delay of 1,024
 samples needs more than 28 M singles/s.
 

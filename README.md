@@ -129,12 +129,6 @@ built yet.
   merge with a link stall but does not reach it yet, because the merge
   takes a block's first single out of the buffer at once, so the block needs
   a second single waiting behind it at the commit.
-- `WINDOW_OVERFLOWS` never counts at the top level, because two singles of
-  one block stay more than 2 x `WINDOW` apart with every legal setting and
-  the generator's pulses (see the coverage section of `doc/test_plan.rst`).
-  `kgl_top_coinc_loss` checks that bursts of every block inside one prompt
-  window leave it at 0, and `tb_kgl_coinc` makes the coincidence unit count
-  it.
 - The planted faults M05, M06, M26 and M31 are proved equivalent by
   k-induction on SymbiYosys miters of a gold and a gate copy
   (`dv/formal/equiv/`), not by eqy or mcy as the requirements name. eqy
