@@ -291,6 +291,13 @@ module kgl_admit_chk
       admit_ctrl_event.valid |-> (admit_ctrl_event.kind == SINGLE_ACCEPTED) == accept_q)
   else $error("event kind disagrees with the buffer");
 
+  // With legal settings the path from a single's time to the buffer stays
+  // within the latency budget, so no single is ever late
+  never_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit_ctrl_event.valid |-> admit_ctrl_event.kind != SINGLE_LATE)
+  else $error("block %0d single late at the buffer", admit_ctrl_event.block);
+
   // The late rule assumes the horizon steps at most once per cycle in flight
   horizon_step_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
