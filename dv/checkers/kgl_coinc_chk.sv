@@ -19,7 +19,20 @@ module kgl_coinc_chk
     input kgl_coinc_t                                         coinc_egress_delayed,
     input logic                                               egress_coinc_delayed_ready,
     input kgl_coinc_events_t                                  coinc_ctrl_events,
-    input logic                                               coinc_ctrl_idle
+    input logic                                               coinc_ctrl_idle,
+
+    // Window internals: registered settings, and every single that enters
+    // a window array, prompt first
+    input kgl_coinc_cfg_t                                  cfg,
+    input logic           [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] pair_map,
+    input logic           [           1:0]                 window_enter,
+    input kgl_single_t    [           1:0]                 window_enter_single,
+    input logic           [           1:0]                 window_enter_copy,
+    input kgl_time_t      [           1:0]                 window_enter_time,
+    input logic           [           1:0]                 window_idle,
+    input logic           [           1:0]                 window_report,
+    input logic           [           1:0]                 window_report_ready,
+    input kgl_coinc_t     [           1:0]                 window_report_record
 );
 
   kgl_time_t              delay_time;
@@ -157,6 +170,287 @@ module kgl_coinc_chk
       delayed_sent && delayed_seen_q |-> !time_before(
       delayed_later, delayed_last_q
   ));
+
+  // Policy of each window against the singles that entered its array
+  // Every single that enters is kept in a history with its partners so far
+  // and its highest-energy partner, the earlier one winning a tie. A record
+  // must be a pair that the policy reports, records come in stream order of
+  // the later single and then of the earlier, and once a later single's
+  // records have gone, it must have had as many as the policy owes it. The
+  // history is cleared while the window is idle, because a time base load
+  // can only happen then.
+  localparam int unsigned HISTORY = 8 * NUM_BLOCKS;
+  localparam int unsigned HISTORY_W = $clog2(HISTORY);
+  localparam int unsigned BLOCK_INDEX_W = $clog2(NUM_BLOCKS);
+  localparam int unsigned SEQ_W = 32;
+  localparam int unsigned REPORTED_W = 8;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  checked;
+    logic                  copy;
+    logic [SEQ_W-1:0]      seq;
+    kgl_time_t             stream_time;
+    logic [BLOCK_W-1:0]    block;
+    logic [ENERGY_W-1:0]   energy;
+    logic [1:0]            partners;
+    logic                  best_valid;
+    logic [SEQ_W-1:0]      best_seq;
+    logic [ENERGY_W-1:0]   best_energy;
+    logic [REPORTED_W-1:0] reported;
+  } history_t;
+
+  localparam logic [1:0] PARTNERS_MANY = 2'd2;
+
+  function automatic logic partners_in_window(input history_t first, input history_t second,
+                                              input logic delayed);
+    kgl_time_t span;
+    span = time_before(first.stream_time, second.stream_time) ?
+        second.stream_time - first.stream_time : first.stream_time - second.stream_time;
+    return first.valid && second.valid && (first.seq != second.seq) &&
+        (first.block != second.block) &&
+        pair_map[BLOCK_INDEX_W'(first.block)][BLOCK_INDEX_W'(second.block)] &&
+        pair_map[BLOCK_INDEX_W'(second.block)][BLOCK_INDEX_W'(first.block)] && (!delayed || (first.copy != second.copy)) &&
+        (span <= kgl_time_t'(cfg.window));
+  endfunction
+
+  // Whether the policy reports the pair, ahead of the block order of a
+  // delayed pair
+  function automatic logic policy_reports(input history_t first, input history_t second,
+                                          input logic delayed);
+    logic candidate;
+    candidate = partners_in_window(first, second, delayed);
+    unique case (cfg.policy)
+      POLICY_KILL_ALL: begin
+        return candidate && (first.partners == 2'd1) && (second.partners == 2'd1);
+      end
+      POLICY_HIGHEST: begin
+        return candidate && first.best_valid && second.best_valid &&
+            (first.best_seq == second.seq) && (second.best_seq == first.seq);
+      end
+      default: begin
+        return candidate;
+      end
+    endcase
+  endfunction
+
+  function automatic logic block_order(input history_t first, input history_t second,
+                                       input logic delayed);
+    return !delayed || (first.copy ? first.block < second.block : second.block < first.block);
+  endfunction
+
+  for (genvar kind = 0; kind < 2; kind++) begin : g_window
+    localparam logic DELAYED = kind == 1;
+    localparam int unsigned RING = 1 << $clog2((kind + 1) * NUM_BLOCKS);
+
+    typedef struct packed {
+      logic                 found;
+      logic [HISTORY_W-1:0] index;
+    } lookup_t;
+
+    history_t history_q[HISTORY];
+    logic [SEQ_W-1:0] seq_q;
+    logic [SEQ_W-1:0] last_later_q;
+    logic [SEQ_W-1:0] last_earlier_q;
+    logic record_seen_q;
+    logic missed_q;
+    logic lost_q;
+    logic sent;
+    logic pushed;
+    kgl_coinc_t record;
+    history_t entering;
+    lookup_t sent_a;
+    lookup_t sent_b;
+    lookup_t pushed_a;
+    lookup_t pushed_b;
+    history_t single_a;
+    history_t single_b;
+    logic [SEQ_W-1:0] later_seq;
+    logic [SEQ_W-1:0] earlier_seq;
+
+    function automatic lookup_t find(input logic copy, input kgl_time_t stream_time,
+                                     input logic [BLOCK_W-1:0] block);
+      lookup_t result;
+      result = '0;
+      for (int entry = 0; entry < int'(HISTORY); entry++) begin
+        if (history_q[entry].valid && (history_q[entry].copy == copy) &&
+            (history_q[entry].stream_time == stream_time) && (history_q[entry].block == block))
+        begin
+          result.found = 1'b1;
+          result.index = HISTORY_W'(entry);
+        end
+      end
+      return result;
+    endfunction
+
+    // A is the copy in a delayed record, at its original time
+    function automatic kgl_time_t stream_time_a(input kgl_coinc_t pair);
+      return DELAYED ? pair.single_a.time_stamp + kgl_time_t'({cfg.delay, FRACTION_W'(0)}) :
+          pair.single_a.time_stamp;
+    endfunction
+
+    function automatic logic [HISTORY_W-1:0] later_of(input lookup_t first, input lookup_t second);
+      return (history_q[first.index].seq > history_q[second.index].seq) ? first.index :
+          second.index;
+    endfunction
+
+    // Pairs the policy owes a single as the later of the two
+    function automatic int owed_to(input int later);
+      int owed;
+      owed = 0;
+      for (int earlier = 0; earlier < int'(HISTORY); earlier++) begin
+        if (history_q[earlier].valid && (history_q[earlier].seq < history_q[later].seq) &&
+            policy_reports(
+                history_q[earlier], history_q[later], DELAYED
+            ) && block_order(
+                history_q[earlier], history_q[later], DELAYED
+            )) begin
+          owed++;
+        end
+      end
+      return owed;
+    endfunction
+
+    assign sent   = DELAYED ? delayed_sent : prompt_sent;
+    assign pushed = window_report[kind] && window_report_ready[kind];
+    assign record = DELAYED ? coinc_egress_delayed : coinc_egress_prompt;
+
+    always_comb begin
+      entering             = '0;
+      entering.valid       = 1'b1;
+      entering.copy        = window_enter_copy[kind];
+      entering.seq         = seq_q;
+      entering.stream_time = window_enter_time[kind];
+      entering.block       = window_enter_single[kind].block;
+      entering.energy      = window_enter_single[kind].energy;
+    end
+
+    assign sent_a = find(DELAYED, stream_time_a(record), record.single_a.block);
+    assign sent_b = find(1'b0, record.single_b.time_stamp, record.single_b.block);
+    assign pushed_a = find(
+        DELAYED,
+        stream_time_a(
+            window_report_record[kind]
+        ),
+        window_report_record[kind].single_a.block
+    );
+    assign pushed_b = find(
+        1'b0,
+        window_report_record[kind].single_b.time_stamp,
+        window_report_record[kind].single_b.block
+    );
+    assign single_a = history_q[sent_a.index];
+    assign single_b = history_q[sent_b.index];
+    assign later_seq = (single_a.seq > single_b.seq) ? single_a.seq : single_b.seq;
+    assign earlier_seq = (single_a.seq > single_b.seq) ? single_b.seq : single_a.seq;
+
+    // A single has left a ring of RING entries once RING more have entered,
+    // and by then all its pairs have been evaluated, so its records are
+    // counted where they enter the output skid rather than at the egress
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int entry = 0; entry < int'(HISTORY); entry++) begin
+          history_q[entry].valid <= 1'b0;
+        end
+        seq_q         <= '0;
+        record_seen_q <= 1'b0;
+        missed_q      <= 1'b0;
+        lost_q        <= 1'b0;
+      end else begin
+        if (sent) begin
+          record_seen_q  <= 1'b1;
+          last_later_q   <= later_seq;
+          last_earlier_q <= earlier_seq;
+        end
+
+        if (pushed && pushed_a.found && pushed_b.found) begin
+          history_q[later_of(pushed_a, pushed_b)].reported <=
+              history_q[later_of(pushed_a, pushed_b)].reported + 1'b1;
+        end
+
+        if (window_idle[kind]) begin
+          for (int entry = 0; entry < int'(HISTORY); entry++) begin
+            if (history_q[entry].valid && !history_q[entry].checked && (owed_to(
+                    entry
+                ) != int'(history_q[entry].reported))) begin
+              missed_q <= 1'b1;
+            end
+            history_q[entry].valid <= 1'b0;
+          end
+          record_seen_q <= 1'b0;
+        end else if (window_enter[kind]) begin
+          history_t added;
+          int closed;
+          added = entering;
+          for (int entry = 0; entry < int'(HISTORY); entry++) begin
+            if (partners_in_window(history_q[entry], entering, DELAYED)) begin
+              if (history_q[entry].partners != PARTNERS_MANY) begin
+                history_q[entry].partners <= history_q[entry].partners + 1'b1;
+              end
+              if (!history_q[entry].best_valid ||
+                  (entering.energy > history_q[entry].best_energy)) begin
+                history_q[entry].best_valid  <= 1'b1;
+                history_q[entry].best_seq    <= entering.seq;
+                history_q[entry].best_energy <= entering.energy;
+              end
+              if (added.partners != PARTNERS_MANY) begin
+                added.partners = added.partners + 1'b1;
+              end
+              if (!added.best_valid || (history_q[entry].energy > added.best_energy) ||
+                  ((history_q[entry].energy == added.best_energy) &&
+                   (history_q[entry].seq < added.best_seq))) begin
+                added.best_valid  = 1'b1;
+                added.best_seq    = history_q[entry].seq;
+                added.best_energy = history_q[entry].energy;
+              end
+            end
+          end
+
+          closed = int'((seq_q - RING) % HISTORY);
+          if (seq_q >= RING && history_q[closed].valid && !history_q[closed].checked) begin
+            if (owed_to(closed) != int'(history_q[closed].reported)) begin
+              missed_q <= 1'b1;
+            end
+            history_q[closed].checked <= 1'b1;
+          end
+
+          if (history_q[seq_q%HISTORY].valid && !history_q[seq_q%HISTORY].checked) begin
+            lost_q <= 1'b1;
+          end
+          history_q[seq_q%HISTORY] <= added;
+          seq_q <= seq_q + 1'b1;
+        end
+      end
+    end
+
+    a_enter_energy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        window_enter[kind] |-> window_enter_single[kind].energy >= cfg.energy_low &&
+        window_enter_single[kind].energy <= cfg.energy_high);
+
+    a_record_policy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sent |-> sent_a.found && sent_b.found && policy_reports(
+        single_a, single_b, DELAYED
+    ) && block_order(
+        single_a, single_b, DELAYED
+    ));
+
+    a_report_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pushed |-> pushed_a.found && pushed_b.found);
+
+    a_record_stream_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sent && record_seen_q |-> later_seq > last_later_q ||
+        (later_seq == last_later_q && earlier_seq > last_earlier_q));
+
+    a_pairs_complete :
+    assert property (@(posedge clk) disable iff (!rst_n) !missed_q);
+
+    a_history_room :
+    assert property (@(posedge clk) disable iff (!rst_n) !lost_q);
+  end
 
   // Counter strobes
   a_killed_range :

@@ -38,5 +38,15 @@ bind kgl_coinc kgl_coinc_chk #(
     .coinc_egress_delayed      (coinc_egress_delayed),
     .egress_coinc_delayed_ready(egress_coinc_delayed_ready),
     .coinc_ctrl_events         (coinc_ctrl_events),
-    .coinc_ctrl_idle           (coinc_ctrl_idle)
+    .coinc_ctrl_idle           (coinc_ctrl_idle),
+    .cfg                       (cfg_q),
+    .pair_map                  (pair_map_q),
+    .window_enter              ({u_delayed.enter_s2, u_prompt.enter_s2}),
+    .window_enter_single       ({u_delayed.item_s2.single, u_prompt.item_s2.single}),
+    .window_enter_copy         ({u_delayed.item_s2.copy, u_prompt.item_s2.copy}),
+    .window_enter_time         ({u_delayed.item_s2.stream_time, u_prompt.item_s2.stream_time}),
+    .window_idle               ({delayed_idle, prompt_idle}),
+    .window_report             ({u_delayed.report_y, u_prompt.report_y}),
+    .window_report_ready       ({u_delayed.out_skid_ready, u_prompt.out_skid_ready}),
+    .window_report_record      ({u_delayed.record_y, u_prompt.record_y})
 );
