@@ -993,7 +993,7 @@ Verilator checks them in every simulation as well.
 
 A proof by k-induction holds at any depth. A bounded proof holds only for the
 stated number of cycles from reset, which we chose to keep each run within
-about two minutes.
+a few minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1052,6 +1052,31 @@ about two minutes.
        time difference field
      - bounded, 20
      - passed
+   * - ``kgl_coinc_kill_all``
+     - prompt ``kgl_coinc_window``, 4 blocks, kill all, four singles
+     - every record is a candidate pair whose singles have one partner each,
+       with their fields and time difference, no pair is sent twice, records
+       come in stream order of B and then of A, a pair once sent stays owed
+       as later singles arrive, and once the window is idle every owed pair
+       has been sent and every other candidate counted once as killed
+     - bounded, 20
+     - passed
+   * - ``kgl_coinc_highest``
+     - prompt ``kgl_coinc_window``, 4 blocks, highest energy, four singles
+     - the same, for pairs whose singles are each other's highest-energy
+       partner, the earlier single winning on equal energy
+     - bounded, 20
+     - passed
+   * - ``kgl_coinc_delayed``
+     - delayed ``kgl_coinc_window``, 2 blocks, all pairs, three singles and
+       their copies
+     - every record pairs the copy of A with the original B of a higher
+       block, carries A's original time and ``t(B) - t(A) - 64*DELAY`` within
+       plus or minus ``WINDOW``, no pair is sent twice, records come in
+       stream order of the later item and then of the earlier, and once the
+       window is idle every such pair has been sent and nothing was killed
+     - bounded, 21
+     - passed
    * - ``kgl_egress_queue``
      - ``kgl_egress_coinc_queue``, 4 records
      - records are read in arrival order, ``sched_pending`` and
@@ -1076,15 +1101,23 @@ about two minutes.
      - passed
 
 The results above come from one ``make formal`` with two jobs on a shared
-machine under heavy load. It took 7 minutes of wall time and 4.7 minutes of
-processor time, of which the merge proof took 2.4 and the issuer proof 0.7.
+machine under heavy load (a load average near 27 on 8 cores). It took 16
+minutes of wall time and 13 minutes of processor time, of which the delayed
+window proof took 5.1 (12 minutes of wall time), the merge proof 2.3, the
+highest-energy proof 2.1 and the kill-all proof 1.7.
 
 Every proof was also run on copies of its unit with a planted fault (a
 pointer that skips the wrap, a ready that ignores the count, a head that
 skips the RAM refill, a decision taken one beat early, a scheduler that
 ignores the urgent flag of the delayed queue, and others). Every copy failed
 its proof except one in the coincidence window, a pair list that never
-empties, which the proof does not catch within its 20 cycles.
+empties, which the proof does not catch within its 20 cycles. The policy
+proofs caught three more faults in ``kgl_coinc_window``: kill all that looks
+only at the earlier single's partners, a highest-energy choice that gives a
+tie to the later partner, and a delayed window that takes the earlier item
+as A. In simulation, ``tb_kgl_coinc`` with the first of these stops on
+``a_record_policy``, and with a window that drops the pairs whose A is in
+block 1 without counting them it stops on ``a_pairs_complete``.
 
 The egress is proved in three parts. The whole unit at 4 blocks reached only
 12 cycles in four minutes, too few to see two packets leave. The queue proof
@@ -1112,8 +1145,44 @@ The coincidence proof feeds the prompt window, with a window of half a
 sample, a stream in merged order in which every single carries its place in
 the stream, and a progress that never passes a single still to come. The
 first two records with different B leave in cycle 19, which sets the depth.
-The delayed window and the kill-all and highest-energy policies are not
-proved.
+
+The policy proofs drive the same kind of stream from a generator that keeps
+every single it offered, and compare the records with a reference that
+applies the policy to the candidates among those singles. A record is checked
+when it leaves, and every pair already sent is checked again in each later
+cycle, so a pair decided before its last partner arrived fails as soon as
+the window takes that partner. Once the window reports idle, the pairs sent must be
+exactly those the policy owes and the killed count must equal the other
+candidates. The delayed proof offers each single's copy at its time plus
+one sample, merged with the originals by time, the original first on equal
+times, and the reference pairs copies with originals.
+
+These proofs are cut down so that each finishes within about ten minutes on
+a loaded machine. A block's singles stay more than twice the window apart in
+them. They leave out:
+
+* more than four singles and four blocks, and in the delayed window more
+  than three singles and two blocks, where no item can have two partners,
+* the pair map and the energy window, which are left fully open,
+* window overflows,
+* the delay line (``kgl_coinc_delay``) and its merge, because the delayed
+  window is fed the merged stream directly,
+* the kill-all and highest-energy policies in the delayed window,
+* cases that need more cycles than the depth. In the prompt window the first
+  record leaves in cycle 17 and the first idle window with a record sent
+  comes in cycle 20. A multiple is checked there record by record, but it is
+  first seen fully decided and counted as killed in cycle 23, beyond the
+  bound. In the delayed window the first record leaves in cycle 18 and the
+  first idle window with a record sent comes in cycle 21.
+
+Cover runs of the same wrappers, which ``make formal`` does not run, found
+these cycles. The delayed window at four blocks reached only cycle 17 in
+five minutes, before its first record, so it runs at two.
+
+In simulation, ``kgl_coinc_chk`` applies the same rules at 16 blocks, with
+every setting, all three policies in both windows and the delay line in
+front. It judges the singles that entered each window array, so which
+singles overflow is left to the testbench's reference model.
 
 The checkers carry these properties as concurrent assertions:
 
@@ -1129,9 +1198,16 @@ The checkers carry these properties as concurrent assertions:
    * - ``kgl_admit_chk``
      - ``release_owner``, ``release_in_order`` (entries per block),
        ``release_once`` (rising release times per block),
-       ``shared_within_pool``, ``event_accepted``
+       ``shared_within_pool``, ``event_accepted``, and ``never_late`` (no
+       ``LATE_DROP`` event, because with legal settings every path from a
+       single's time to the buffer fits the latency budget)
    * - ``kgl_coinc_chk``
-     - ``a_prompt_once`` (records in merged order of B, then of A)
+     - ``a_prompt_once`` (records in merged order of B, then of A), and per
+       window ``a_record_policy`` (every record is a pair the policy
+       reports, the delayed one in block order), ``a_record_stream_order``,
+       ``a_pairs_complete`` (every single has had all its owed pairs once it
+       left the window array) and ``a_report_known``, ``a_history_room`` and
+       ``a_enter_energy``, which keep the check itself sound
    * - ``kgl_egress_chk``
      - ``a_prompt_record`` and ``a_delayed_record`` (every coincidence
        packet carries the next accepted record, beat for beat),

@@ -108,7 +108,7 @@ names an earlier commit.
 | target 3, largest deviation of a block's snapshot share from its weight's share, at least 1,000 snapshots per block | within 5% | 0.05% (one block at weight 3, fifteen at 2), 0.31% (weights 1 to 8) | `make target3` |
 | target 4, other blocks' singles and coincidences that differ from the run without the flood (20.15 M triggers/s, 200,000 instants) | 0 | 0 of 12,038 singles, 3,508 prompt and 1,362 delayed records | `make target4` |
 | pulse-pair spacing at which every pair gives two arrivals, generator pulse shape | the specification's R is 8 instants | 6 instants (ratios 1:1 and 4:1), 5 (1:4) | `tb_kgl_lane` case `pair_spacing` |
-| proofs of order, ownership, release once and coincidence priority (FIFO, skid, arbiter, admission, merge, prompt window, egress) | proofs at small sizes, depth stated | 12 of 12 pass, 6 by k-induction and 6 bounded at depths 11 to 20 (see `doc/test_plan.rst`) | `make formal` |
+| proofs of order, ownership, release once, coincidence policies and coincidence priority (FIFO, skid, arbiter, admission, merge, prompt and delayed windows, egress) | proofs at small sizes, depth stated | 15 of 15 pass, 6 by k-induction and 9 bounded at depths 11 to 21 (see `doc/test_plan.rst`) | `make formal` |
 | RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.4% of lines (3,068 of 3,085), 98.9% of branches (1,003 of 1,014) | `make coverage` |
 | test plan cover points hit | every one | 52 of 55 in the last full run. `c_delayed_queue_full_long_stall` was hit later by `kgl_top_long_stall` in a coverage run of its own, and two misses remain (listed below) | `make coverage` |
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 26 caught, 4 proved equivalent, 0 survive, 0 not run, none waived | `make mutants` |
@@ -147,9 +147,11 @@ built yet.
   place with the same script.
 - Several proofs are bounded or cut down: the singles buffer is proved at 4
   entries (below the legal 64) and the whole admission at depth 18, token
-  buckets never refill in them, the coincidence proof covers the prompt
-  window under the all-pairs policy only, and `kgl_egress` is proved in three
-  parts rather than whole.
+  buckets never refill in them, the coincidence proofs run four singles at
+  four blocks with the pair map and energy window open and no window
+  overflow, the delayed window is proved under all pairs only, with three
+  singles at two blocks and without the delay line in front of it, and
+  `kgl_egress` is proved in three parts rather than whole.
 - The flooded block of target 4 packs pulses 4 instants apart, closer than
   the specification's pulse-pair resolution of 8 instants (6 measured with
   the generator's pulse). Its counters equal the model's, but its accounting
