@@ -587,8 +587,11 @@ The delay line holds 256 singles. A single that finds it full is not copied
 and counts one in ``DELAY_LINE_DROPS``. Each window array holds one alive
 single per block and input stream, so the delayed processor keeps originals
 and copies apart. A single is alive until the progress passes its time plus
-``2*WINDOW``, when every pair it can be part of is decided. A single that finds its block's entry still alive counts one
-in ``WINDOW_OVERFLOWS`` and takes part in no pair. An overflow needs two
+``2*WINDOW``, when every pair it can be part of is decided. A single that
+finds its block's entry still alive, that is a single of the block that entered
+the array at most ``2*WINDOW`` earlier, counts one in ``WINDOW_OVERFLOWS`` and
+takes part in no pair. A single outside the energy window does not enter the
+array, so it neither takes its block's entry nor counts an overflow. An overflow needs two
 singles of one block at most ``2*WINDOW`` (510/64 sample) apart. Their
 arrivals are at least 24 instants apart, and the walk and fine offsets at
 their limits bring the two times at most 510/64 sample closer, so their

@@ -211,6 +211,12 @@ static void window_add(struct kgl_model *model, struct kgl_coinc_window *window,
     item->copy = copy;
     item->sequence = window->next_sequence++;
 
+    /* outside the energy window a single neither takes nor meets its block's entry */
+    if (!energy_ok(model, single->energy)) {
+        item->excluded = 1;
+        return;
+    }
+
     /* one alive single per block and stream in the window array */
     if (window->alive[block][copy] &&
         kgl_time_difference(time, window->alive_time[block][copy]) <= 2 * model->global.window) {
