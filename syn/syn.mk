@@ -99,25 +99,59 @@ $(PNR_DIR)/%_$(PNR_SUFFIX).ok: FORCE
 	  $(call pnr_sta,$*,BC); } > $(@D)/$*_$(PNR_SUFFIX).log 2>&1
 	@touch $@
 
-# Reset from an unknown state, on the routed kgl_merge netlist in Icarus with
-# the platform cell models. Macro models are not needed for this unit.
+# Netlist simulation
 IVERILOG ?= iverilog
 VVP ?= vvp
-PNR_RESET_DIR := $(PNR_DIR)/reset
 ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+MACRO_MODELS := $(filter rtl/macros/%,$(shell grep -v '^ *//' $(SIM_F)))
+
+# Reset from an unknown state in Icarus, with the platform cell models and our
+# RAM macro models. The bench is written from the netlist's port list. Every
+# input is held at zero except those of RESET_HIGH_<module>, and every output
+# is checked except the payloads of RESET_PAYLOAD_<module>, whose flops are
+# not reset and which count only while their valid, done or read strobe is set.
+RESET_HIGH_kgl_merge := coinc_merge_single_ready
+RESET_PAYLOAD_kgl_merge := merge_coinc_single merge_egress_single
+RESET_PAYLOAD_kgl_admit := admit_merge_head admit_ctrl_event[7:0]
+RESET_PAYLOAD_kgl_blockbuild := build_admit_single build_ctrl_event[7:0] build_ctrl_table_data
+RESET_PAYLOAD_kgl_lane := lane_build_hit lane_ctrl_walk_data lane_egress_snap_desc[51:0] lane_egress_snap_data
+RESET_HIGH_kgl_egress := m_axis_tready
+RESET_HIGH_kgl_coinc := egress_coinc_prompt_ready egress_coinc_delayed_ready
+RESET_PAYLOAD_kgl_coinc := coinc_egress_prompt coinc_egress_delayed
+RESET_HIGH_kgl_top := m_axis_tready
+
+# $(1) module, $(2) netlist, $(3) path and stem of the bench, build and log
+define reset_check
+{ $(PYTHON) syn/reset_tb.py --netlist $(2) --top $(1) --high "$(RESET_HIGH_$(1))" \
+    --payload "$(RESET_PAYLOAD_$(1))" --output $(3)_tb.sv && \
+  $(IVERILOG) -g2012 -o $(3).vvp -s kgl_reset_tb $(3)_tb.sv syn/kgl_reset_check.sv $(2) \
+    $(ASAP7_CELL_MODELS) $(MACRO_MODELS) && \
+  $(VVP) -n $(3).vvp; } > $(3).log 2>&1; \
+  grep -E '^(PASS|FAIL|  unknown)' $(3).log | head -40; \
+  grep -q '^PASS' $(3).log && ! grep -q '^FAIL' $(3).log
+endef
+
+# Every unit of PNR_UNITS, on its routed netlist. PNR_RESET_STEM=1_2_yosys
+# with PNR_DIR=$(SYN_BUILD) runs the check on the netlists of synth-unit.
+PNR_RESET_DIR = $(PNR_DIR)/reset
+PNR_RESET_STEM ?= 6_final
+PNR_RESET_STAMPS = $(foreach unit,$(PNR_UNITS),$(PNR_RESET_DIR)/$(unit)_$(PNR_SUFFIX).ok)
+PNR_RESET_ITEMS = $(foreach unit,$(PNR_UNITS),$(PNR_RESET_DIR)/$(unit)_$(PNR_SUFFIX).ok:$(unit)_$(PNR_SUFFIX))
 
 pnr-reset:
 	$(syn_need_flow)
 	@mkdir -p $(PNR_RESET_DIR)
-	@rm -f $(PNR_RESET_DIR)/kgl_merge_$(PNR_SUFFIX).ok
-	@netlist=$(call pnr_var,kgl_merge,RESULTS_DIR)/6_final.v && \
-	  { test -f $$netlist || { echo "pnr-reset: no routed netlist $$netlist"; exit 1; }; } && \
-	  $(IVERILOG) -g2012 -o $(PNR_RESET_DIR)/kgl_merge.vvp -s kgl_merge_reset_tb \
-	    -Pkgl_merge_reset_tb.NUM_BLOCKS=$(PNR_BLOCKS) syn/kgl_merge_reset_tb.sv $$netlist \
-	    $(ASAP7_CELL_MODELS) > $(PNR_RESET_DIR)/kgl_merge_compile.log 2>&1 || \
-	  { cat $(PNR_RESET_DIR)/kgl_merge_compile.log; exit 1; }
-	@set -o pipefail; $(VVP) -n $(PNR_RESET_DIR)/kgl_merge.vvp | \
-	  tee $(PNR_RESET_DIR)/kgl_merge_$(PNR_SUFFIX).log
-	@grep -q '^PASS' $(PNR_RESET_DIR)/kgl_merge_$(PNR_SUFFIX).log
-	@touch $(PNR_RESET_DIR)/kgl_merge_$(PNR_SUFFIX).ok
+	@rm -f $(PNR_RESET_STAMPS)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j1 $(PNR_RESET_STAMPS) || true
+	@$(call summarize,pnr-reset,$(PNR_RESET_ITEMS),pnr-reset: %d passed$(comma) %d failed)
+
+$(PNR_RESET_DIR)/%_$(PNR_SUFFIX).ok: FORCE
+	@rm -f $@
+	@netlist=$(call pnr_var,$*,RESULTS_DIR)/$(PNR_RESET_STEM).v && \
+	  if [ ! -f $$netlist ]; then \
+	    echo "$*: no netlist $(PNR_RESET_STEM).v" | tee $(@D)/$*_$(PNR_SUFFIX).log; exit 1; \
+	  fi && \
+	  echo "reset check of $* on $(PNR_RESET_STEM).v, log in $(@D)/$*_$(PNR_SUFFIX).log" && \
+	  $(call reset_check,$*,$$netlist,$(@D)/$*_$(PNR_SUFFIX))
+	@touch $@
