@@ -105,6 +105,77 @@ VVP ?= vvp
 ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 MACRO_MODELS := $(filter rtl/macros/%,$(shell grep -v '^ *//' $(SIM_F)))
+RTL_SOURCES := $(shell grep -v '^ *//' $(RTL_F))
+
+# Gate-level simulation of kgl_top, synthesized at the layout size in a run
+# folder of its own
+GATE_DIR := $(SYN_BUILD)/gate
+GATE_NETLIST := $(GATE_DIR)/kgl_top_gates.v
+gate_flow = $(call syn_flow,kgl_top,$(PNR_BLOCKS),$(PNR_SAMPLE_WIDTH),$(PNR_MERGE_DEPTH),$(GATE_DIR))
+gate_var = $(call syn_var,kgl_top,$(PNR_BLOCKS),$(PNR_SAMPLE_WIDTH),$(PNR_MERGE_DEPTH),$(GATE_DIR),$(1))
+
+# The chain test at that build. Its bench drives and observes the ports only,
+# and the stream checker compares every packet with the model there.
+# kgl_top_model_chk is left out, because it binds into kgl_blockbuild.
+GATE_TEST ?= kgl_top_sweep_small
+GATE_TEST_DIR ?= dv/top/$(GATE_TEST)
+GATE_SEED ?= 1
+GATE_PLUSARGS ?=
+GATE_TIMEOUT ?= 14400
+GATE_SOURCES = $(filter %_pkg.sv,$(RTL_SOURCES)) $(MACRO_MODELS) $(GATE_NETLIST) \
+  syn/kgl_top_gate.sv dv/checkers/kgl_top_chk.sv syn/kgl_top_gate_bind.sv \
+  $(filter-out dv/checkers/kgl_top_model_%,$(SRCS_$(GATE_TEST))) $(wildcard $(GATE_TEST_DIR)/*.sv)
+GATE_DEFINES := -DKGL_GATE_NUM_BLOCKS=$(PNR_BLOCKS) -DKGL_GATE_SAMPLE_WIDTH=$(PNR_SAMPLE_WIDTH) \
+  -DKGL_GATE_MERGE_DEPTH=$(PNR_MERGE_DEPTH)
+
+.PHONY: gate-test gate-reset
+
+gate-test: $(GATE_DIR)/sim/simv
+	@rm -f $(GATE_DIR)/sim/$(GATE_TEST).pass
+	@echo "$(call test_top,$(GATE_TEST)) seed $(GATE_SEED) on the netlist, log in $(GATE_DIR)/sim/$(GATE_TEST).log"
+	@cd $(GATE_DIR)/sim && start=$$(date +%s) && \
+	  { timeout $(GATE_TIMEOUT) ./simv $(SIM_RUN_FLAGS) +verilator+seed+$(GATE_SEED) +seed=$(GATE_SEED) \
+	    $(PLUSARGS_$(GATE_TEST)) $(GATE_PLUSARGS) > $(GATE_TEST).log 2>&1; \
+	    status=$$?; echo "wall time $$(( $$(date +%s) - start )) s, exit status $$status" >> $(GATE_TEST).log; }
+	@grep -E '^(PASS|FAIL|error|hits|wall)' $(GATE_DIR)/sim/$(GATE_TEST).log | head -40
+	@grep -q '^PASS $(call test_top,$(GATE_TEST))$$' $(GATE_DIR)/sim/$(GATE_TEST).log
+	@! grep -qE '^FAIL|%Error|%Fatal' $(GATE_DIR)/sim/$(GATE_TEST).log
+	@touch $(GATE_DIR)/sim/$(GATE_TEST).pass
+
+gate-reset: $(GATE_DIR)/synth.ok
+	@mkdir -p $(GATE_DIR)/reset
+	@netlist=$(call gate_var,RESULTS_DIR)/1_2_yosys.v && \
+	  $(call reset_check,kgl_top,$$netlist,$(GATE_DIR)/reset/kgl_top)
+
+# Fresh synthesis into a run folder of its own
+$(GATE_DIR)/synth.ok: $(RTL_SOURCES) $(SYN_CONFIG) $(SYN_SDC) syn/synth.tcl
+	$(syn_need_flow)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "synthesizing kgl_top at $(PNR_SUFFIX), log in $(GATE_DIR)/synth.log"
+	@{ $(gate_flow) clean_synth && $(gate_flow) synth; } > $(GATE_DIR)/synth.log 2>&1
+	@touch $@
+
+# Verilator cannot read the UDPs of the platform's cell models, so we flatten
+# the cells into plain gates from their Liberty functions and drop the wires
+# that only join ports. The RAM macros stay as instances. The clock gates have
+# no function and are not read, so a netlist that used one would stop here.
+# The top is renamed, so that a wrapper with the RTL parameters can stand in.
+$(GATE_NETLIST): $(GATE_DIR)/synth.ok
+	@echo "flattening the netlist into gates, log in $(GATE_DIR)/flatten.log"
+	@TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p "\
+	  read_liberty -ignore_miss_func $(call gate_var,WC_NLDM_LIB_FILES); \
+	  read_liberty -lib $(call gate_var,ADDITIONAL_LIBS); \
+	  read_verilog $(call gate_var,RESULTS_DIR)/1_2_yosys.v; \
+	  hierarchy -check -top kgl_top; flatten -noscopeinfo; opt_clean -purge; \
+	  rename kgl_top kgl_top_netlist; write_verilog -noattr $@.tmp"
+	@mv $@.tmp $@
+
+$(GATE_DIR)/sim/simv: $(GATE_SOURCES) $(VLT)
+	@mkdir -p $(@D)
+	@echo "building the gate-level bench, log in $(@D)/build.log"
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(GATE_VFLAGS) $(GATE_DEFINES) --Mdir $(@D) -o simv \
+	  --top-module $(call test_top,$(GATE_TEST)) $(VLT) $(GATE_SOURCES) > $(@D)/build.log 2>&1
 
 # Reset from an unknown state in Icarus, with the platform cell models and our
 # RAM macro models. The bench is written from the netlist's port list. Every
