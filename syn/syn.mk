@@ -125,6 +125,9 @@ GATE_TIMEOUT ?= 14400
 GATE_SOURCES = $(filter %_pkg.sv,$(RTL_SOURCES)) $(MACRO_MODELS) $(GATE_NETLIST) \
   syn/kgl_top_gate.sv dv/checkers/kgl_top_chk.sv syn/kgl_top_gate_bind.sv \
   $(filter-out dv/checkers/kgl_top_model_%,$(SRCS_$(GATE_TEST))) $(wildcard $(GATE_TEST_DIR)/*.sv)
+# The gate-level model is about 220 MB of C++, so we compile it without
+# optimization to keep the build short (about two minutes with two jobs)
+GATE_VFLAGS ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 GATE_DEFINES := -DKGL_GATE_NUM_BLOCKS=$(PNR_BLOCKS) -DKGL_GATE_SAMPLE_WIDTH=$(PNR_SAMPLE_WIDTH) \
   -DKGL_GATE_MERGE_DEPTH=$(PNR_MERGE_DEPTH)
 
