@@ -114,17 +114,21 @@ GATE_NETLIST := $(GATE_DIR)/kgl_top_gates.v
 gate_flow = $(call syn_flow,kgl_top,$(PNR_BLOCKS),$(PNR_SAMPLE_WIDTH),$(PNR_MERGE_DEPTH),$(GATE_DIR))
 gate_var = $(call syn_var,kgl_top,$(PNR_BLOCKS),$(PNR_SAMPLE_WIDTH),$(PNR_MERGE_DEPTH),$(GATE_DIR),$(1))
 
-# The chain test at that build. Its bench drives and observes the ports only,
-# and the stream checker compares every packet with the model there.
-# kgl_top_model_chk is left out, because it binds into kgl_blockbuild.
+# The chain test at that build, from its top-level test build (SIM_<test>
+# and the TB_, SRCS_, VFLAGS_ and PLUSARGS_ of dv/top/top.mk). The bench
+# drives and observes the ports only, and the stream checker compares every
+# packet with the model there. kgl_top_model_chk is left out, because it
+# binds into kgl_blockbuild.
 GATE_TEST ?= kgl_top_sweep_small
-GATE_TEST_DIR ?= dv/top/$(GATE_TEST)
+GATE_BUILD = $(SIM_$(GATE_TEST))
 GATE_SEED ?= 1
 GATE_PLUSARGS ?=
 GATE_TIMEOUT ?= 14400
 GATE_SOURCES = $(filter %_pkg.sv,$(RTL_SOURCES)) $(MACRO_MODELS) $(GATE_NETLIST) \
   syn/kgl_top_gate.sv dv/checkers/kgl_top_chk.sv syn/kgl_top_gate_bind.sv \
-  $(filter-out dv/checkers/kgl_top_model_%,$(SRCS_$(GATE_TEST))) $(wildcard $(GATE_TEST_DIR)/*.sv)
+  $(filter-out dv/checkers/kgl_top_model_%,$(SRCS_$(GATE_BUILD))) \
+  $(wildcard $(TEST_DIR_$(GATE_BUILD))/*.sv)
+
 # The gate-level model is about 220 MB of C++, so we compile it without
 # optimization to keep the build short (about two minutes with two jobs)
 GATE_VFLAGS ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
@@ -135,13 +139,13 @@ GATE_DEFINES := -DKGL_GATE_NUM_BLOCKS=$(PNR_BLOCKS) -DKGL_GATE_SAMPLE_WIDTH=$(PN
 
 gate-test: $(GATE_DIR)/sim/simv
 	@rm -f $(GATE_DIR)/sim/$(GATE_TEST).pass
-	@echo "$(call test_top,$(GATE_TEST)) seed $(GATE_SEED) on the netlist, log in $(GATE_DIR)/sim/$(GATE_TEST).log"
+	@echo "$(GATE_TEST) seed $(GATE_SEED) on the netlist, log in $(GATE_DIR)/sim/$(GATE_TEST).log"
 	@cd $(GATE_DIR)/sim && start=$$(date +%s) && \
 	  { timeout $(GATE_TIMEOUT) ./simv $(SIM_RUN_FLAGS) +verilator+seed+$(GATE_SEED) +seed=$(GATE_SEED) \
 	    $(PLUSARGS_$(GATE_TEST)) $(GATE_PLUSARGS) > $(GATE_TEST).log 2>&1; \
 	    status=$$?; echo "wall time $$(( $$(date +%s) - start )) s, exit status $$status" >> $(GATE_TEST).log; }
-	@grep -E '^(PASS|FAIL|error|hits|wall)' $(GATE_DIR)/sim/$(GATE_TEST).log | head -40
-	@grep -q '^PASS $(call test_top,$(GATE_TEST))$$' $(GATE_DIR)/sim/$(GATE_TEST).log
+	@grep -E '^(PASS|FAIL|error|stream|wall)' $(GATE_DIR)/sim/$(GATE_TEST).log | head -40
+	@grep -q '^PASS tb_$(GATE_TEST)$$' $(GATE_DIR)/sim/$(GATE_TEST).log
 	@! grep -qE '^FAIL|%Error|%Fatal' $(GATE_DIR)/sim/$(GATE_TEST).log
 	@touch $(GATE_DIR)/sim/$(GATE_TEST).pass
 
@@ -174,11 +178,11 @@ $(GATE_NETLIST): $(GATE_DIR)/synth.ok
 	  rename kgl_top kgl_top_netlist; write_verilog -noattr $@.tmp"
 	@mv $@.tmp $@
 
-$(GATE_DIR)/sim/simv: $(GATE_SOURCES) $(VLT)
+$(GATE_DIR)/sim/simv: $(GATE_SOURCES) $(wildcard $(TEST_DIR_$(GATE_BUILD))/tests/*.svh) $(VLT)
 	@mkdir -p $(@D)
 	@echo "building the gate-level bench, log in $(@D)/build.log"
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(GATE_VFLAGS) $(GATE_DEFINES) --Mdir $(@D) -o simv \
-	  --top-module $(call test_top,$(GATE_TEST)) $(VLT) $(GATE_SOURCES) > $(@D)/build.log 2>&1
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(VFLAGS_$(GATE_BUILD)) $(GATE_VFLAGS) $(GATE_DEFINES) --Mdir $(@D) -o simv \
+	  --top-module $(call test_top,$(GATE_BUILD)) $(VLT) $(GATE_SOURCES) > $(@D)/build.log 2>&1
 
 # Reset from an unknown state in Icarus, with the platform cell models and our
 # RAM macro models. The bench is written from the netlist's port list. Every
