@@ -77,7 +77,13 @@ Running
    * - ``make pnr``
      - lays out each unit of ``PNR_UNITS`` at the layout size and checks it
    * - ``make pnr-reset``
-     - resets the routed ``kgl_merge`` netlist from X in Icarus
+     - resets the routed netlist of each unit of ``PNR_UNITS`` from X in
+       Icarus
+   * - ``make gate-test``
+     - synthesizes ``kgl_top`` at the layout size and runs the chain test on
+       the netlist in Verilator
+   * - ``make gate-reset``
+     - resets that ``kgl_top`` netlist from X in Icarus
 
 .. list-table::
    :header-rows: 1
@@ -99,13 +105,25 @@ Running
      - the units that ``pnr`` lays out
    * - ``PNR_BLOCKS``
      - 4
-     - ``NUM_BLOCKS`` of ``pnr`` and ``pnr-reset``
+     - ``NUM_BLOCKS`` of ``pnr``, ``pnr-reset`` and ``gate-test``
    * - ``PNR_SAMPLE_WIDTH``
      - 12
-     - ``SAMPLE_WIDTH`` of ``pnr`` and ``pnr-reset``
+     - ``SAMPLE_WIDTH`` of ``pnr``, ``pnr-reset`` and ``gate-test``
    * - ``PNR_MERGE_DEPTH``
      - 64
-     - ``MERGE_DEPTH`` of ``pnr`` and ``pnr-reset``
+     - ``MERGE_DEPTH`` of ``pnr``, ``pnr-reset`` and ``gate-test``
+   * - ``GATE_TEST``
+     - ``kgl_top_sweep_small``
+     - the test of ``dv/top/top.mk`` that ``gate-test`` runs on the netlist
+   * - ``GATE_SEED``
+     - 1
+     - its seed
+   * - ``GATE_PLUSARGS``
+     - empty
+     - further plusargs of its run
+   * - ``PNR_RESET_STEM``
+     - ``6_final``
+     - the netlist that ``pnr-reset`` reads in each run folder
    * - ``NUM_CORES``
      - ``nproc``
      - threads of the flow
@@ -182,25 +200,119 @@ the flow runtime, the router DRC count and both timing summaries. Set
 ``PNR_UNITS`` to run fewer units and ``NUM_CORES`` to leave cores for
 others, for example ``make pnr PNR_UNITS=kgl_admit NUM_CORES=4``.
 
-Netlist reset check
-^^^^^^^^^^^^^^^^^^^
+Netlist simulation
+------------------
 
-``make pnr-reset`` takes the routed ``kgl_merge`` netlist, compiles it in
-Icarus with the platform's RVT cell models (``*RVT*.v`` and ``empty.v``
-from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and runs
-``syn/kgl_merge_reset_tb.sv``. Every flop starts at X. The testbench holds
-``rst_n`` low for 4 cycles with every input idle, releases it and runs 32
-more cycles. At each falling clock edge, both in and after reset, every
-output except the two single payloads must be known. The payload flops are
-not reset and only count while their valid is set. Icarus ignores the
+A release is signed off on a netlist that passes one top-level test and,
+started from X, leaves reset with every control output known. Both run on
+``kgl_top`` synthesized at the layout size, and the reset check also runs
+on the routed netlist of every unit.
+
+Top-level test on the netlist
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make gate-test`` synthesizes ``kgl_top`` at 4 blocks, 12-bit samples and
+a merge depth of 64 with the same flow, configuration and SDC as ``make
+synth``, in a run folder of its own (``build/syn/gate``). It then builds
+the top-level testbench ``tb_kgl_top`` on the netlist in Verilator, with the
+parameters and sources that ``dv/top/top.mk`` gives the build of
+``GATE_TEST``, and runs the chain test of that size
+(``+test=kgl_top_sweep_small``) on seed 1. The run passes as it would in
+``make test``, with exit code 0, its ``PASS`` line and no error.
+
+Three parts of the build stand in for what Verilator cannot read or the
+netlist does not have:
+
+- Verilator cannot read the UDP tables of the platform's cell models, so
+  Yosys flattens the netlist into plain gates, with each cell replaced by
+  its Liberty function from the slow-corner files, and drops the wires that
+  only join two ports (``build/syn/gate/kgl_top_gates.v``). The clock gates
+  have no function there and are not read. Synthesis does not use them,
+  and a netlist that did would stop the flattening. Gates built from cell
+  functions have no timing, like the Icarus runs below.
+- The RAM macros are the models in ``rtl/macros``, as in the RTL tests.
+- The netlist has no parameters, so the flattened copy has its top module
+  renamed to ``kgl_top_netlist``, and ``syn/kgl_top_gate.sv``
+  takes the place of ``kgl_top``. It has the RTL parameters and ports,
+  stops the build when a bench asks for another size, and passes the ports
+  through.
+
+The bench drives and observes the ports only, and its stream checker
+compares every packet on ``m_axis`` with the C model, as in the RTL run.
+The test then reconciles the singles and counters of both blocks with the
+model. The checkers that bind into the units are left out, because the
+netlist has no such modules or nets. That includes ``kgl_top_model_chk``,
+which compares lane hits and built singles with the model inside
+``kgl_blockbuild``. A wrong hit or single that reaches the stream still
+fails the test there, but one that is dropped on the way is no longer seen.
+``kgl_top_chk`` binds to ``kgl_top`` but also reads three internal nets, so
+the gate build binds it to the ports alone (``syn/kgl_top_gate_bind.sv``).
+It takes ``rst_n`` in place of the synchronized reset, which starts its
+checks two cycles early while the outputs are still held quiet, and its
+drain check (``a_apply_after_drain``) has no drain to look at.
+
+Reset from X
+^^^^^^^^^^^^
+
+``make gate-reset`` checks the synthesized ``kgl_top`` of ``gate-test``,
+and ``make pnr-reset`` the routed netlist (``6_final.v``) of each unit of
+``PNR_UNITS``. Both compile the netlist in Icarus with the platform's RVT
+cell models (``*RVT*.v`` and ``empty.v`` from
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the RAM macro models of
+``rtl/macros``. ``syn/reset_tb.py`` writes the bench from the port list of
+the netlist's top module, and ``syn/kgl_reset_check.sv`` runs it. Every
+flop and ``rst_n`` start at X. The bench asserts ``rst_n`` in the first
+half cycle, holds it low for 4 cycles with every input idle, releases it
+and runs 32 more cycles. At each falling clock edge, both in reset and
+after it, every checked output must be known. Icarus ignores the
 ``specify`` blocks of the cell models (it prints a ``sorry`` for each), so
 the run has zero delay.
 
-A unit with RAM macros would also need the models in ``rtl/macros``, which
-are written from the macros' Liberty pin lists. The full chip netlist has
-not been simulated. The top-level testbench uses classes and DPI-C, which
-need Verilator, and Verilator cannot read the UDP tables of the platform's
-flop models.
+Idle means that every input is held at zero except the ready inputs in the
+table, which are held at one. An output is left out only where its flops
+are not reset and it counts only while its valid, done or read strobe is
+set. Both lists are in ``syn/syn.mk`` (``RESET_HIGH_<module>`` and
+``RESET_PAYLOAD_<module>``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Inputs held at one
+     - Outputs left out
+   * - ``kgl_top``
+     - ``m_axis_tready``
+     - none
+   * - ``kgl_merge``
+     - ``coinc_merge_single_ready``
+     - ``merge_coinc_single``, ``merge_egress_single``
+   * - ``kgl_admit``
+     - none
+     - ``admit_merge_head``, block and kind of ``admit_ctrl_event``
+   * - ``kgl_egress``
+     - ``m_axis_tready``
+     - none
+   * - ``kgl_blockbuild``
+     - none
+     - ``build_admit_single``, block and kind of ``build_ctrl_event``,
+       ``build_ctrl_table_data``
+   * - ``kgl_lane``
+     - none
+     - ``lane_build_hit``, ``lane_egress_snap_data``, all of
+       ``lane_egress_snap_desc`` but the address, ``lane_ctrl_walk_data``
+       (the walk table is never reset)
+   * - ``kgl_ctrl``
+     - none
+     - none
+   * - ``kgl_coinc``
+     - ``egress_coinc_prompt_ready``, ``egress_coinc_delayed_ready``
+     - ``coinc_egress_prompt``, ``coinc_egress_delayed``
+
+``pnr-reset`` fails for a unit of ``PNR_UNITS`` whose run folder holds no
+routed netlist. To try the check before a layout exists, it can read the
+netlists of ``synth-unit`` instead, for example ``make pnr-reset
+PNR_DIR=$PWD/build/syn PNR_RESET_STEM=1_2_yosys`` after ``make synth-unit
+KGL_UNIT=<unit> SYN_UNIT_BLOCKS=4 SYN_SAMPLE_WIDTH=12 SYN_MERGE_DEPTH=64``.
 
 Results
 -------
@@ -283,6 +395,35 @@ was 5.0 GB for ``kgl_merge`` and 7.1 GB for ``kgl_admit``.
 ``make pnr-reset`` passes on the ``kgl_merge`` layout. Every control output
 of the routed netlist is known at each of the 4 cycles in reset and the 32
 cycles after it.
+
+Netlist checks
+^^^^^^^^^^^^^^
+
+``make gate-reset`` on commit 6ec8af6 passes. Every output of the
+synthesized ``kgl_top`` (all 100 bits, none left out) is known at each of
+the 4 cycles in reset and the 32 after it. The run took 85 s, nearly all of
+it for Icarus to compile the netlist. The synthesis of ``kgl_top`` at the
+layout size in ``build/syn/gate`` took 15 minutes with ``NUM_CORES=2`` on a
+shared machine, and its netlist holds 345,713 cells and 40 RAM macros.
+
+``make pnr-reset PNR_DIR=$PWD/build/syn PNR_RESET_STEM=1_2_yosys`` on
+commit 6ec8af6 passes on the synthesized netlists of all seven units at the
+layout size, with the outputs listed above left out, in 62 s. The build folder of that run held no routed netlist yet, so
+``make pnr-reset`` itself failed on all seven units there. The routed
+``kgl_merge`` of the layout above passed the earlier single-unit bench of
+829f788, which checked the same outputs in the same sequence.
+
+``make gate-test JOBS=2`` passed on the RTL of commit 4778814, before the
+lane change of 569efb3, when the chain test at this size was still a build
+of its own (``tb_kgl_top_sweep_small``). It ran in full on the netlist
+(15,200 instants of sweep, 313 us of simulated time) with no error, and the
+stream carried the same 59 singles, 22 prompt coincidences, 7 frame marks
+and 254 beats as the RTL run. The run took 259 s of wall time, against 4 s
+for the RTL, so no shortened run was needed. Flattening the netlist took
+2.5 minutes and 3.5 GB, Verilator 7.5 minutes and 4.5 GB, and the C++
+build about 2 minutes. On commit 6ec8af6 the target has synthesized and
+flattened the current RTL, but its run had not finished when this was
+written.
 
 Full chip
 ^^^^^^^^^
@@ -855,8 +996,11 @@ Not yet run
 - ``make pnr`` has passed on ``kgl_merge`` and ``kgl_admit`` only.
   ``kgl_egress``, ``kgl_blockbuild``, ``kgl_lane``, ``kgl_ctrl`` and
   ``kgl_coinc`` have not completed a layout.
-- No synthesized or routed netlist has passed a top-level test. The reset
-  check from X has been run on the routed ``kgl_merge`` only.
+- The top-level test on the netlist covers one test on one seed at one
+  build, and only the synthesized netlist. No routed netlist of
+  ``kgl_top`` exists, because the chip is laid out unit by unit.
+- The reset check from X has run on the routed ``kgl_merge`` only. The
+  other units have been checked on their synthesized netlists.
 - Synthesis is timed at the slow corner only. The fast corner and hold are
   checked only in the layout runs.
 - ``kgl_blockbuild`` has not been synthesized at 32 blocks, and

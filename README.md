@@ -76,7 +76,9 @@ elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOME`.
 | `make synth` | synthesis of the full chip and slow-corner timing |
 | `make synth-unit KGL_UNIT=<unit>` | synthesis and slow-corner timing of one unit (`SYN_UNIT_BLOCKS`, `SYN_SAMPLE_WIDTH` and `SYN_MERGE_DEPTH` set its build) |
 | `make pnr` | layout of each unit of `PNR_UNITS` with the stock flow at 4 blocks, 12-bit samples and merge depth 64, then sign-off timing at the slow and fast corners |
-| `make pnr-reset` | the routed `kgl_merge` netlist started from X in Icarus, which must leave reset with every control output known |
+| `make pnr-reset` | the routed netlist of every unit of `PNR_UNITS` started from X in Icarus, which must leave reset with every control output known |
+| `make gate-test` | synthesis of `kgl_top` at 4 blocks, 12-bit samples and merge depth 64, and the chain test of that build on the netlist in Verilator |
+| `make gate-reset` | that `kgl_top` netlist started from X in Icarus, which must leave reset with every control output known |
 
 `make pnr` lays out the seven units one by one from one configuration and one
 SDC, because the full chip is far past 40,000 cells. Even at the reduced
@@ -115,7 +117,10 @@ names an earlier commit.
 | worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before the frame timer and lane dead-time changes of `kgl_ctrl` and `kgl_lane`. The current lane at 16 bits: +509.7 ps (commit 569efb3). See `doc/timing.rst` | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +390.1 ps, no failing endpoint, 1,173,531 cells, on commit 8f3d9ce | `make synth` |
 | routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge`: all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit`: all, 0, WC +166.5 / +34.7 ps, BC +752.9 / +9.6 ps. `kgl_egress`: all, 0, WC +328.1 / +20.9 ps, BC +838.0 / -2.9 ps (fails). Other units not run | `make pnr` |
-| routed `kgl_merge` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it | `make pnr-reset` |
+| routed `kgl_merge` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it, layout of commit 7c889a0 with the single-unit bench of 829f788 | `make pnr-reset` |
+| synthesized netlists of the seven units at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every control output known after reset | 7 of 7 pass, on commit 6ec8af6 (routed netlists of the other units not yet made) | `make pnr-reset PNR_DIR=build/syn PNR_RESET_STEM=1_2_yosys` |
+| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every output known after reset | every output known in every cycle of reset and the 32 after it (85 s), on commit 6ec8af6 | `make gate-reset` |
+| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, chain test of that size (`kgl_top_sweep_small`) on seed 1 in Verilator | passes one top-level test | passes in full, same stream as the RTL run (59 singles, 22 prompt, 7 frame marks), 259 s wall time, on the RTL of commit 4778814 (not yet run on the current RTL) | `make gate-test` |
 
 ## Known issues
 
@@ -186,10 +191,14 @@ built yet.
   write data of the delayed queue's register file macro (see
   `doc/timing.rst`). The layout of `kgl_blockbuild` was stopped before it
   finished, and `kgl_lane`, `kgl_ctrl` and `kgl_coinc` (each past
-  40,000 cells even at the reduced build) have not been started. No synthesized or
-  routed netlist has run a top-level test: the top-level testbench needs
-  Verilator, which cannot read the user primitives of the ASAP7 cell models.
-  The reset-from-X check has been run on the routed `kgl_merge` only.
+  40,000 cells even at the reduced build) have not been started.
+- `make gate-test` passes, but it runs one top-level test (the chain test
+  at 4 blocks, one seed) on the synthesized `kgl_top` only. The netlist is
+  flattened into gates from the cells' Liberty functions, with no timing,
+  and the checkers that bind into the units, the block builder's model
+  comparison among them, are left out (see `doc/timing.rst`). The
+  reset-from-X check has run on the routed `kgl_merge` only, and on the
+  synthesized netlists of the other units and of `kgl_top`.
 - The coverage exclusions name lines by number and must be checked again
   whenever those files change. Eight of them stand for branches that end in
   `return`, which Verilator 5.052 never counts
