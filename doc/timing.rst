@@ -421,9 +421,10 @@ stream carried the same 59 singles, 22 prompt coincidences, 7 frame marks
 and 254 beats as the RTL run. The run took 259 s of wall time, against 4 s
 for the RTL, so no shortened run was needed. Flattening the netlist took
 2.5 minutes and 3.5 GB, Verilator 7.5 minutes and 4.5 GB, and the C++
-build about 2 minutes. On commit 6ec8af6 the target has synthesized and
-flattened the current RTL, but its run had not finished when this was
-written.
+build about 2 minutes. On commit 6ec8af6 the target synthesized and
+flattened the current RTL, but both times its Verilator build was started
+it was stopped when the shared machine ran short of memory, so the test
+has not yet run on the current RTL.
 
 Full chip
 ^^^^^^^^^
@@ -996,8 +997,9 @@ Not yet run
 - ``make pnr`` has passed on ``kgl_merge`` and ``kgl_admit`` only.
   ``kgl_egress``, ``kgl_blockbuild``, ``kgl_lane``, ``kgl_ctrl`` and
   ``kgl_coinc`` have not completed a layout.
-- The top-level test on the netlist covers one test on one seed at one
-  build, and only the synthesized netlist. No routed netlist of
+- ``make gate-test`` has not yet run on the current RTL (see Netlist
+  checks). Where it has run, it covers one test on one seed at one build,
+  and only the synthesized netlist. No routed netlist of
   ``kgl_top`` exists, because the chip is laid out unit by unit.
 - The reset check from X has run on the routed ``kgl_merge`` only. The
   other units have been checked on their synthesized netlists.

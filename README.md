@@ -192,8 +192,11 @@ built yet.
   `doc/timing.rst`). The layout of `kgl_blockbuild` was stopped before it
   finished, and `kgl_lane`, `kgl_ctrl` and `kgl_coinc` (each past
   40,000 cells even at the reduced build) have not been started.
-- `make gate-test` passes, but it runs one top-level test (the chain test
-  at 4 blocks, one seed) on the synthesized `kgl_top` only. The netlist is
+- `make gate-test` passed on the RTL of commit 4778814 and has not yet run
+  on the current RTL, because its Verilator build (about 4.5 GB) was
+  stopped when the shared machine ran short of memory. It runs one
+  top-level test (the chain test at 4 blocks, one seed) on the synthesized
+  `kgl_top` only. The netlist is
   flattened into gates from the cells' Liberty functions, with no timing,
   and the checkers that bind into the units, the block builder's model
   comparison among them, are left out (see `doc/timing.rst`). The
