@@ -270,6 +270,16 @@ Verification
      - the prompt window at four blocks under the all-pairs policy, bounded at
        20 cycles: records in time order, no pair twice, only pairs of
        candidates that meet the window
+   * - ``dv/formal/kgl_coinc_kill_all.sby``, ``kgl_coinc_highest.sby``
+     - the prompt window at four blocks with four singles under kill all and
+       highest energy, bounded at 20 cycles: every record an owed pair with
+       its fields, no pair twice, stated order, and once idle exactly the
+       owed pairs sent and every other candidate killed once
+   * - ``dv/formal/kgl_coinc_delayed.sby``
+     - the delayed window under all pairs at two blocks with three singles and
+       their copies, fed the merged stream without the delay line, bounded at
+       21 cycles: ``A`` is the copy, the time difference, block order and
+       record order
 
 The merge proof is bounded because the solver time grows steeply with depth (about 4
 minutes at 14 cycles). Fourteen cycles cover several singles through the
