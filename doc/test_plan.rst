@@ -756,12 +756,11 @@ reaches are these:
      - ``kgl_egress_class_sched`` branch 175, ``kgl_ctrl_block`` line 206
      - none known, possibly unreachable
 
-The coverage builds took 8,300 s of wall time in all (40 s for a small unit
-to 1,224 s for the 32-block top level) and the runs 920 s, two at a time on
-a shared 8-core machine under a load of about 18. A run with coverage takes
-1.3 to 2.1 times the CPU time of the same run without it. Because
-``make coverage`` builds every test a second time, its cost in CI is close to
-that of the builds of ``make test``.
+The coverage builds of that measurement, one per test and a second build of
+everything, took 8,300 s of wall time in all (40 s for a small unit to 1,224 s
+for the 32-block top level) and the runs 920 s, two at a time on a shared
+8-core machine under a load of about 18. The coverage data now comes from the
+runs of ``make test`` (see CI time below).
 
 Running
 -------
@@ -780,6 +779,74 @@ A failing run can be repeated with ``+trace_hits``, which prints every hit of
 the model as the record checker pairs it with the chip's, and ``+stream_messages=N`` lifts the limit on
 printed stream mismatches. ``+generator=KEY=VALUE`` adds a generator option,
 for example ``+generator=sigma=0`` to remove the noise.
+
+CI time
+-------
+
+``.ci/run`` installs SciPy and runs ``make -k lint test elab formal coverage
+mutants`` with ``JOBS`` set to the number of cores. Nearly all of its time goes
+into Verilator builds. A top-level build at 16 blocks compiles about 33 MB of
+C++ and takes about 275 s of CPU time, and the 32-block builds take longer,
+while a top-level run takes 4 to 233 s of CPU time. So every top-level and lane
+configuration is built once and shared by its tests, the coverage data is
+taken from the runs of ``make test``, and each planted fault builds only the
+configuration of its own test. ``make test`` now builds 15 times (4 top-level,
+3 lane and 8 unit configurations) where it built 30 times, ``make coverage``
+builds nothing where it built all 30 again, and ``make mutants`` still builds
+once per row that runs a test (26 rows) and runs 4 proofs.
+
+Coverage slows a top-level run by 1.25 to 1.8 times in CPU time (about 1.45
+for most tests, measured against the same runs without it). The runs of
+``make test`` took 916 s of CPU time with coverage, so the points cost them
+about 290 s. That is about one 16-block top-level build, and a separate
+coverage pass would add 15 builds and 29 runs, so we keep the points in every
+simulation build.
+
+The table gives the wall time of each target in two runs on the same 8-core
+machine. Both were taken under load, so both columns are pessimistic. A
+layout ran on 4 of the cores throughout, and other builds, simulations and
+proofs shared the rest at a load average of about 20 (the first run began at
+a load of 1.5, which rose to about 20 within ten minutes). The earlier structure was measured one target at a time with
+``JOBS=4`` on commit 4778814, and its test target was stopped after 47
+minutes, when 25 of its 30 builds were done and no top-level test had run. A
+top-level build took 13 to 17 minutes there. The current structure was
+measured with ``.ci/run`` in a fresh clone of commit 742cabd with an empty
+``HOME`` and ``JOBS=8``. The commit after it only starts the longest builds
+first and was not measured on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Before (4778814, ``JOBS=4``)
+     - After (742cabd, ``JOBS=8``)
+   * - ``lint``
+     - 25 s
+     - 145 s, with the install of SciPy and 54 Verible checks
+   * - ``test``
+     - more than 47 min (stopped)
+     - 43.3 min (65 passed, 1 known failure)
+   * - ``elab``
+     - not measured
+     - 40 s
+   * - ``formal``
+     - not measured
+     - 2.6 min (12 proofs)
+   * - ``coverage``
+     - not measured (30 builds and 29 runs)
+     - 1 s (merge and check of the runs of ``make test``)
+   * - ``mutants``
+     - not measured
+     - still running after 18 min, with 10 of 30 rows done and the top-level
+       rows building
+
+In the run above every build of ``make test`` started at once, each with 8
+compile jobs, so the two 32-block builds took 28 and 30 minutes of wall time
+(the 16-block build 20 minutes) and set the length of the target. The same
+run reached 99.3% of lines (3,064 of 3,085) and 98.4% of branches (998 of
+1,014) and hit 52 of the 55 cover points, the three known misses. The longest
+run was ``kgl_top_snapshot`` (353 s). We have not measured an idle machine or
+a machine with 2 cores.
 
 Results
 -------
