@@ -16,7 +16,7 @@ extern "C" {
 #define KGL_WG_MAX_FAULTS 16
 #define KGL_WG_SAMPLE_RATE 112.5e6
 #define KGL_WG_MAX_PAIR_TIME 1024.0
-#define KGL_WG_MAX_BURSTS 4
+#define KGL_WG_MAX_BURSTS 8
 
 enum kgl_wg_amplitude_mode {
     KGL_WG_AMPLITUDE_UNIFORM,

@@ -1,13 +1,10 @@
-// A block committed with its singles in flight, the others unchanged; pairs across the time base wrap
+// A block committed while its singles wait in the buffer behind a held merge, the others unchanged; pairs across the time base wrap
 if (1) begin : kgl_top_reconfig
   localparam int BLOCKS = NUM_BLOCKS;
   localparam int CHANGED = 5;
   localparam int RUNS = 2;
   localparam int SETTLE_CYCLES = 6000;
-  localparam int LEAD_INSTANTS = 3000;
-  localparam int IN_FLIGHT_INSTANTS = 40;
   localparam int TAIL_INSTANTS = 5000;
-  localparam int SINGLE_WAIT_LIMIT = 20_000;
   localparam int ACCEPTED_OFFSET = 'h80;
   localparam int BLOCK_BASE = 'h1000;
   localparam int BLOCK_SPAN = 'h100;
@@ -21,6 +18,28 @@ if (1) begin : kgl_top_reconfig
   localparam int BURST_PAIRS = 8;
   localparam longint COUNT_SPAN = 64'h0001_0000_0000_0000;
   localparam longint TIME_MASK = 64'h003F_FFFF_FFFF_FFFF;
+  localparam longint unsigned STALL_FOREVER = 1;
+  localparam int STATE_SETTLE = 4;
+
+  // Hold, in traffic instants
+  // The two fill bursts give more prompt records than the queue holds, so
+  // with the link stalled the coincidence unit stops and holds the merge.
+  // The merge keeps one single of a block outside the buffer, so block 5
+  // gets four pulses and the later ones wait in the buffer through the
+  // commit and the apply. They are 32 instants apart, beyond the hold-off
+  // of 24 and the protection interval of 18, or they would pile up. The
+  // first comes after the hit that a random pair opens on block 5 at 3242
+  // with seed 1.
+  localparam int FILL_INSTANT = 3000;
+  localparam int FILL_PAIRS = 13;
+  localparam int FILL_FIRST_BLOCK = 6;
+  localparam int FILL_SPACING = 8;
+  localparam int STALL_INSTANT = FILL_INSTANT + 150;
+  localparam int HELD_INSTANT = FILL_INSTANT + 270;
+  localparam int HELD_PULSES = 4;
+  localparam int HELD_SPACING = 32;
+  localparam int COMMIT_INSTANT = FILL_INSTANT + 560;
+  localparam int RESUME_INSTANT = FILL_INSTANT + 680;
 
   int seed;
   int differences;
@@ -30,12 +49,19 @@ if (1) begin : kgl_top_reconfig
   int prompts_across;
   int delayed_across;
   longint compared_singles;
+  int held_before;
+  int held_singles;
+  int delivered_before;
+  longint apply_instant;
 
   // Eight pairs one instant apart on blocks 0 to 15 straddle the count wrap
   // whatever the latency from pulse to time stamp. Eight more on blocks 16 to
-  // 31 come DELAY later, so the delayed copies straddle it as well.
+  // 31 come DELAY later, so the delayed copies straddle it as well. Then come
+  // the fill bursts on blocks 6 to 31 and the pulses of block 5, each paired
+  // with block 4 half an instant earlier.
   function automatic string traffic(input longint wrap);
-    return $sformatf(
+    string options;
+    options = $sformatf(
         "pair_time=-1:1;pair_burst=%0d:%0d:1.0:0;pair_burst=%0d:%0d:%0d.0:16",
         wrap - 4,
         BURST_PAIRS,
@@ -43,7 +69,27 @@ if (1) begin : kgl_top_reconfig
         BURST_PAIRS,
         DELAY + 1
     );
+    for (int burst = 0; burst < 2; burst++) begin
+      options = {
+        options,
+        $sformatf(
+            ";pair_burst=%0d:%0d:0.0:%0d", FILL_INSTANT + burst * FILL_SPACING, FILL_PAIRS,
+            FILL_FIRST_BLOCK)
+      };
+    end
+    for (int pulse = 0; pulse < HELD_PULSES; pulse++) begin
+      options = {
+        options,
+        $sformatf(";pair_burst=%0d:1:0.5:%0d", HELD_INSTANT + pulse * HELD_SPACING, CHANGED - 1)
+      };
+    end
+    return options;
   endfunction
+
+  // Waits until the traffic has run for the given number of instants
+  task automatic wait_traffic(input int instants);
+    while (u_bench.traffic_cycles < 4 * longint'(instants)) @(posedge u_bench.clk);
+  endtask
 
   // Records whose two times lie on both sides of the wrap
   function automatic int across_wrap(input longint words[$], input bit delayed);
@@ -65,23 +111,6 @@ if (1) begin : kgl_top_reconfig
     end
     return found;
   endfunction
-
-  // Waits until the model writes a single of the block into the buffer
-  task automatic wait_for_single(input int block);
-    int accepted;
-    int limit;
-
-    accepted = kgl_dpi_counter(u_bench.model, block, ACCEPTED_OFFSET);
-    limit = 0;
-    while (kgl_dpi_counter(u_bench.model, block, ACCEPTED_OFFSET) == accepted &&
-           limit < SINGLE_WAIT_LIMIT) begin
-      @(posedge u_bench.clk);
-      limit++;
-    end
-    if (limit == SINGLE_WAIT_LIMIT) begin
-      u_bench.error($sformatf("no single of block %0d within %0d cycles", block, SINGLE_WAIT_LIMIT));
-    end
-  endtask
 
   task automatic run();
     seed = test_seed();
@@ -107,16 +136,41 @@ if (1) begin : kgl_top_reconfig
       u_bench.run_sequence("run");
       wrap_instant[run] = (COUNT_SPAN - kgl_dpi_count(u_bench.model)) % COUNT_SPAN;
       u_bench.start_traffic("b2b_pairs", traffic(wrap_instant[run]), seed);
-      u_bench.run_instants(LEAD_INSTANTS);
 
-      // A single of the block has just been accepted, so it waits in the
-      // buffer for the merge horizon while earlier copies sit in the delay line.
-      wait_for_single(CHANGED);
-      u_bench.run_instants(IN_FLIGHT_INSTANTS);
+      // Link stalled from before the fill bursts reach the horizon
+      wait_traffic(STALL_INSTANT);
+      held_before = kgl_dpi_counter(u_bench.model, CHANGED, ACCEPTED_OFFSET);
+      delivered_before = u_bench.singles_delivered[CHANGED];
+      u_bench.link.stall_period = STALL_FOREVER;
+      u_bench.link.stall_length = STALL_FOREVER + 1;
+      u_bench.link.set_profile(LINK_STALL);
+
+      // Block 5's singles are in the chip, and the commit lands behind the hold
+      wait_traffic(COMMIT_INSTANT);
+      held_singles = kgl_dpi_counter(u_bench.model, CHANGED, ACCEPTED_OFFSET) - held_before;
+      if (held_singles < HELD_PULSES) begin
+        u_bench.error($sformatf("%0d singles of block %0d accepted during the stall, %0d expected",
+                                held_singles, CHANGED, HELD_PULSES));
+      end
       commit_instant[run] = kgl_dpi_count(u_bench.model);
       u_bench.write_register(BLOCK_BASE + BLOCK_SPAN * CHANGED + HOLDOFF_OFFSET, NEW_HOLDOFF, 0);
       u_bench.write_register(BLOCK_BASE + BLOCK_SPAN * CHANGED + BASELINE_OFFSET, NEW_BASELINE, 0);
       u_bench.write_register(commit_address, run == 1 ? 1 << CHANGED : 0, 0);
+      if (run == 1) begin
+        while (kgl_dpi_state(u_bench.model, CHANGED) != STATE_SETTLE &&
+               u_bench.traffic_cycles < 4 * longint'(RESUME_INSTANT)) begin
+          @(posedge u_bench.clk);
+        end
+        apply_instant = kgl_dpi_count(u_bench.model);
+        if (kgl_dpi_state(u_bench.model, CHANGED) != STATE_SETTLE) begin
+          u_bench.error($sformatf("block %0d not applied before the link resumed", CHANGED));
+        end
+        if (u_bench.singles_delivered[CHANGED] != delivered_before) begin
+          u_bench.error($sformatf("singles of block %0d left before the apply", CHANGED));
+        end
+      end
+      wait_traffic(RESUME_INSTANT);
+      u_bench.link.set_profile(LINK_10G);
       u_bench.run_instants(TAIL_INSTANTS);
 
       u_bench.stop_traffic();
@@ -139,6 +193,12 @@ if (1) begin : kgl_top_reconfig
     if (commit_instant[0] != commit_instant[1]) begin
       u_bench.error("the two runs reached the commit at different times");
     end
+    if (u_bench.counter_of(CHANGED, "singles_list_drop") != 0 ||
+        kgl_dpi_block_exact(u_bench.model, CHANGED) == 0) begin
+      u_bench.error($sformatf("not every single of block %0d was compared with the model", CHANGED));
+    end
+    $display("block %0d: %0d singles accepted during the stall, held through the commit at count %0d and the apply at %0d",
+             CHANGED, held_singles, commit_instant[1], apply_instant);
     if (u_bench.counter_of(CHANGED, "drain_loss") == 0) begin
       $display("note: no arrival of block %0d fell into its drain or settle", CHANGED);
     end
