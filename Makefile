@@ -308,7 +308,7 @@ COVERAGE_FLOOR ?= 90
 
 # Misses listed in the README: lines or branches for the floor of rtl/, and
 # module.label for a cover point
-COVERAGE_KNOWN_MISS ?= kgl_top_cov.c_commit_block_buffered
+COVERAGE_KNOWN_MISS ?=
 
 ifeq ($(KGL_COVERAGE),1)
 VERILATOR_SIM_FLAGS += --coverage-line --coverage-user

@@ -258,11 +258,17 @@ Tests
      - 32, 12, 64
      - A commit of new hold-off and baseline settings on block 5 while its
        singles wait in the buffer and the delay line, against a run that
-       writes the same shadows without the commit. The other blocks must be
-       identical in both runs, and block 5 must meet the identity. The 48-bit
-       count wraps during the traffic, with pairs placed one instant apart
-       around it, and the run must report a prompt and a delayed record
-       whose two times lie on both sides of the wrap.
+       writes the same shadows without the commit. Two bursts of pairs on
+       blocks 6 to 31 and a stalled link fill the prompt queue, so the
+       coincidence unit holds the merge. Block 5 gets four pulses 32 instants
+       apart during the stall, and the merge takes only the first out of the
+       buffer, so the others wait there through the commit and the apply.
+       They must leave after the link resumes exactly as the model formed
+       them under the old settings, with none of them dropped. The other
+       blocks must be identical in both runs, and block 5 must meet the
+       identity. The 48-bit count wraps during the traffic, with pairs placed
+       one instant apart around it, and the run must report a prompt and a
+       delayed record whose two times lie on both sides of the wrap.
      -
    * - ``kgl_top_counters``
      - 16, 14, 128
@@ -712,7 +718,7 @@ coverage run hit the property.
      - ``kgl_lane``, ``kgl_top_snapshot``
    * - ``kgl_top_cov.c_commit_block_buffered``
      - commit acknowledged while the block has singles in the buffer
-     - not hit (reached by ``kgl_top_overload``, left out while it fails)
+     - ``kgl_top_reconfig``
    * - ``kgl_top_cov.c_commit_coinc_busy``
      - commit acknowledged while the coincidence unit holds singles
      - ``kgl_top_reconfig``
@@ -805,7 +811,8 @@ branches.
 was hit later, in a coverage build of ``kgl_top_long_stall`` and
 ``kgl_top_coinc_loss`` alone on seed 1, which the figures here do not
 include. ``kgl_top_coinc_loss`` also reaches the ``DELAY_LINE_DROPS`` line of
-``kgl_ctrl_counters`` there. The lines and branches that no run reaches are
+``kgl_ctrl_counters`` there. ``c_commit_block_buffered`` was hit later as
+well, by ``kgl_top_reconfig`` in a coverage run of its own on seed 1. The lines and branches that no run reaches are
 these:
 
 .. list-table::

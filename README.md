@@ -110,7 +110,7 @@ names an earlier commit.
 | pulse-pair spacing at which every pair gives two arrivals, generator pulse shape | the specification's R is 8 instants | 6 instants (ratios 1:1 and 4:1), 5 (1:4) | `tb_kgl_lane` case `pair_spacing` |
 | proofs of order, ownership, release once and coincidence priority (FIFO, skid, arbiter, admission, merge, prompt window, egress) | proofs at small sizes, depth stated | 12 of 12 pass, 6 by k-induction and 6 bounded at depths 11 to 20 (see `doc/test_plan.rst`) | `make formal` |
 | RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.4% of lines (3,068 of 3,085), 98.9% of branches (1,003 of 1,014) | `make coverage` |
-| test plan cover points hit | every one | 52 of 55 in the last full run. `c_delayed_queue_full_long_stall` and `c_reset_in_packet_stalled` were hit later by `kgl_top_long_stall` and `kgl_top_reset_stall` in coverage runs of their own, and one miss remains (listed below) | `make coverage` |
+| test plan cover points hit | every one | 52 of 55 in the last full run. `c_delayed_queue_full_long_stall`, `c_reset_in_packet_stalled` and `c_commit_block_buffered` were hit later by `kgl_top_long_stall`, `kgl_top_reset_stall` and `kgl_top_reconfig` in coverage runs of their own | `make coverage` |
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 26 caught, 4 proved equivalent, 0 survive, 0 not run, none waived | `make mutants` |
 | worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before the frame timer and lane dead-time changes of `kgl_ctrl` and `kgl_lane`. The current lane at 16 bits: +509.7 ps (commit 569efb3). See `doc/timing.rst` | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +390.1 ps, no failing endpoint, 1,173,531 cells, on commit 8f3d9ce | `make synth` |
@@ -122,13 +122,6 @@ names an earlier commit.
 Each line is a missed target, a failing test, a weakness or a feature not
 built yet.
 
-- One cover point of the test plan is never hit in `make coverage`, and is
-  named in `COVERAGE_KNOWN_MISS`: a commit reaching a lane while that block
-  has a single in the buffer. It is reached by `tb_kgl_top_overload`, which
-  the coverage run leaves out while it fails. `kgl_top_reconfig` holds the
-  merge with a link stall but does not reach it yet, because the merge
-  takes a block's first single out of the buffer at once, so the block needs
-  a second single waiting behind it at the commit.
 - `WINDOW_OVERFLOWS` never counts at the top level, because two singles of
   one block stay more than 2 x `WINDOW` apart with every legal setting and
   the generator's pulses (see the coverage section of `doc/test_plan.rst`).
