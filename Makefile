@@ -222,6 +222,9 @@ $(BUILD)/elab/%.ok: FORCE
 sim_options = $(VERILATOR_SIM_FLAGS) $(VFLAGS_$(1)) --top-module $(call test_top,$(1)) \
   $(VLT) -f $(SIM_F) -f $(DV_F) $(wildcard $(TEST_DIR_$(1))/*.sv) $(SRCS_$(1))
 
+# Kept after the build, so that the next make call does not rebuild
+.PRECIOUS: $(BUILD)/sim/%/options
+
 $(BUILD)/sim/%/options: FORCE
 	@mkdir -p $(@D)
 	@echo '$(call sim_options,$*)' > $@.new
