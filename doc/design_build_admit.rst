@@ -238,18 +238,61 @@ counter has passed ``MERGE_DEPTH``. In one cycle the link array takes two reads
 (the popped block's next entry and the free list's next entry) and two writes
 (an append and a release).
 
-Space follows the rules of the specification. Every block has an occupancy
-count and a count of entries it holds beyond its reservation. An entry taken
-while the block is at or above ``RESERVED`` counts towards ``shared``, and a pop
-returns an entry to the pool while the block's own shared count is above 0.
-With fixed reservations this is exactly the number of entries held beyond the
-reservations. We do not move charges when an apply changes a reservation,
-because that would need a sum over all blocks in one cycle. The specification
-states the resulting window instead. The pool, ``MERGE_DEPTH`` minus the sum of
-reservations (0 when the sum is larger), is summed over two registered stages,
-so it follows a reservation change two cycles late. The decision uses
-the counts at the start of the cycle, so a pop in the same cycle frees its
-entry for the next one.
+Space follows the rules of the specification, and it is counted in charges
+rather than in entries. A single holds a charge of its block from its write
+until the merge releases it to ``kgl_coinc``. The merge pops a head into its
+leaf slot long before that, and with ``kgl_coinc`` stalled a popped single can
+wait in the slot and in the two-entry FIFOs of the nodes on its path (up to
+9 singles of one block at 16 blocks). Those singles keep their charges. The
+release comes back on the merge's singles-list copy
+(``merge_egress_single_valid`` and the block of ``merge_egress_single``), which
+is registered, so a single released in cycle ``c`` returns its charge to
+decisions from cycle ``c + 2`` on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Up
+     - Down
+     - Used for
+   * - charges per block
+     - write
+     - release
+     - ``RESERVED`` and ``CAP``
+   * - charges beyond the reservation, per block
+     - write at or above ``RESERVED``
+     - release while above 0
+     - its total ``shared``
+   * - charged total
+     - write
+     - release
+     - a free entry
+   * - entries per block (occupancy)
+     - write
+     - pop
+     - head, second and list
+   * - occupied entries
+     - write
+     - pop
+     - ``buffer_admit_empty``
+
+A single is written when the charged total is below ``MERGE_DEPTH`` and its
+block's charges are below ``RESERVED``, or below ``CAP`` while ``shared`` is
+below the pool. Entries are returned to the free list at the pop, and a block
+never holds more entries than charges, so a write always finds a free entry.
+With fixed reservations ``shared`` is exactly the number of charges held
+beyond the reservations. We do not move charges when an apply changes a
+reservation, because that would need a sum over all blocks in one cycle. The
+specification states the resulting window instead. The pool, ``MERGE_DEPTH``
+minus the sum of reservations (0 when the sum is larger), is summed over two
+registered stages, so it follows a reservation change two cycles late. The
+decision uses the counts at the start of the cycle.
+
+For example, block 10 with ``RESERVED`` 1 and ``CAP`` 5 and the merge stalled
+writes 5 singles, whether they sit in its queue or in the merge. When the
+charges fell at the pop, it wrote 10, because the 5 singles in its leaf
+slot and in node FIFOs had left the count.
 
 Events
 ~~~~~~
@@ -328,10 +371,15 @@ Checkers
      - free entries plus occupied entries equal ``MERGE_DEPTH``, and the block
        occupancies add up to the occupied count
    * -
+     - the block charges add up to the charged total, which stays within
+       ``MERGE_DEPTH``, and no block holds more entries than charges
+   * -
      - no entry is released while free or taken while held
    * -
-     - a write happens only below the block's reservation or cap, and a block
-       below its reservation is never refused while the reservations are legal
+     - a write happens only below the block's reservation or cap in charges,
+       and a block below its reservation is never refused while the
+       reservations are legal, except from a reservation change until the
+       buffer holds no charge
    * -
      - a non-empty block always shows a head, an empty one never, and the head
        is earlier than the second

@@ -32,6 +32,8 @@ module kgl_admit_chk
     input logic [COUNT_W-1:0] buffer_free_count,
     input logic [COUNT_W-1:0] buffer_occupied,
     input logic [NUM_BLOCKS-1:0][COUNT_W-1:0] buffer_occupancy,
+    input logic [COUNT_W-1:0] buffer_charged_total,
+    input logic [NUM_BLOCKS-1:0][COUNT_W-1:0] buffer_charged,
     input logic [NUM_BLOCKS-1:0] buffer_second_valid,
     input kgl_single_t [NUM_BLOCKS-1:0] buffer_second
 );
@@ -44,6 +46,7 @@ module kgl_admit_chk
   kgl_count_t horizon_q;
   logic [COUNT_W:0] free_total;
   logic [COUNT_W+BLOCK_INDEX_W:0] occupancy_sum;
+  logic [COUNT_W+BLOCK_INDEX_W:0] charged_sum;
   logic [BLOCK_INDEX_W-1:0] pop_block;
   logic [BLOCK_INDEX_W-1:0] offer_block;
   kgl_count_t horizon_step;
@@ -57,11 +60,11 @@ module kgl_admit_chk
       (COUNT_W + 1)'(buffer_free_count);
   assign horizon_step = ctrl_admit_horizon - horizon_q;
   assign offer_within_limits =
-      (32'(buffer_occupancy[offer_block]) < 32'(ctrl_admit_share_cfg[offer_block].reserved)) ||
-      (32'(buffer_occupancy[offer_block]) < 32'(ctrl_admit_share_cfg[offer_block].cap));
+      (32'(buffer_charged[offer_block]) < 32'(ctrl_admit_share_cfg[offer_block].reserved)) ||
+      (32'(buffer_charged[offer_block]) < 32'(ctrl_admit_share_cfg[offer_block].cap));
 
   assign offer_below_reserved =
-      32'(buffer_occupancy[offer_block]) < 32'(ctrl_admit_share_cfg[offer_block].reserved);
+      32'(buffer_charged[offer_block]) < 32'(ctrl_admit_share_cfg[offer_block].reserved);
 
   always_comb begin
     reserved_sum = '0;
@@ -72,8 +75,10 @@ module kgl_admit_chk
 
   always_comb begin
     occupancy_sum = '0;
+    charged_sum   = '0;
     for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
       occupancy_sum = occupancy_sum + (COUNT_W + BLOCK_INDEX_W + 1)'(buffer_occupancy[block]);
+      charged_sum   = charged_sum + (COUNT_W + BLOCK_INDEX_W + 1)'(buffer_charged[block]);
     end
   end
 
@@ -171,7 +176,7 @@ module kgl_admit_chk
       reserved_change_q <= {reserved_change_q[0], reserved_change};
       if (reserved_change) begin
         reserved_moved_q <= 1'b1;
-      end else if (buffer_occupied == '0 && reserved_change_q == '0) begin
+      end else if (buffer_charged_total == '0 && reserved_change_q == '0) begin
         reserved_moved_q <= 1'b0;
       end
     end
@@ -186,9 +191,9 @@ module kgl_admit_chk
   always_comb begin
     beyond_reserved = '0;
     for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
-      if (32'(buffer_occupancy[block]) > 32'(ctrl_admit_share_cfg[block].reserved)) begin
+      if (32'(buffer_charged[block]) > 32'(ctrl_admit_share_cfg[block].reserved)) begin
         beyond_reserved = beyond_reserved + (COUNT_W + BLOCK_INDEX_W + 1)'(
-            32'(buffer_occupancy[block]) - 32'(ctrl_admit_share_cfg[block].reserved));
+            32'(buffer_charged[block]) - 32'(ctrl_admit_share_cfg[block].reserved));
       end
     end
   end
@@ -202,6 +207,19 @@ module kgl_admit_chk
   occupancy_total :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy_sum) == 32'(buffer_occupied))
   else $error("block occupancies add to %0d, occupied %0d", occupancy_sum, buffer_occupied);
+
+  // A charge outlives its entry, from the pop until the merge releases it
+  charged_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(charged_sum) == 32'(buffer_charged_total) && buffer_charged_total <= COUNT_W'(MERGE_DEPTH))
+  else $error("block charges add to %0d, charged %0d", charged_sum, buffer_charged_total);
+
+  for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_charge
+    charge_covers_entries :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buffer_charged[block] >= buffer_occupancy[block])
+    else $error("block %0d holds more entries than charges", block);
+  end
 
   release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -241,10 +259,11 @@ module kgl_admit_chk
       32'(beyond_reserved) <= MERGE_DEPTH - 32'(reserved_sum))
   else $error("blocks hold %0d entries beyond their reservations", beyond_reserved);
 
-  // With legal reservations a block below its own is never refused
+  // With legal reservations a block below its own is never refused, except
+  // while charges taken before a reservation change are still held
   reservation_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(buffer_offer_valid && offer_below_reserved && !buffer_accept) ||
+      !(buffer_offer_valid && offer_below_reserved && !buffer_accept) || reserved_moved_q ||
       (32'(reserved_sum) > MERGE_DEPTH))
   else $error("block %0d refused below its reservation", offer_block);
 

@@ -40,6 +40,8 @@ bind kgl_admit kgl_admit_chk #(
     .buffer_free_count       (u_buffer.free_count_q),
     .buffer_occupied         (u_buffer.occupied_q),
     .buffer_occupancy        (u_buffer.occupancy_q),
+    .buffer_charged_total    (u_buffer.charged_total_q),
+    .buffer_charged          (u_buffer.charged_q),
     .buffer_second_valid     (u_buffer.second_valid_q),
     .buffer_second           (u_buffer.second_q)
 );

@@ -6,7 +6,9 @@ module kgl_admit_buffer_top
     input logic       offer_valid,
     input logic [1:0] offer_block,
     input logic       pop_request,
-    input logic [1:0] pop_choice
+    input logic [1:0] pop_choice,
+    input logic       release_request,
+    input logic [1:0] release_choice
 );
 
   localparam int unsigned NUM_BLOCKS = 4;
@@ -80,43 +82,62 @@ module kgl_admit_buffer_top
     offer.crystal    = CRYSTAL_W'(offer_tag_q[offer_block]);
   end
 
-  // Merge model: pops a block that shows a head
+  // Merge model: pops a block that shows a head, and releases any block
+  // with a popped single at will
   logic [NUM_BLOCKS-1:0] head_valid;
   kgl_single_t [NUM_BLOCKS-1:0] head;
   logic [NUM_BLOCKS-1:0] pending;
   logic pop_valid;
+  logic release_valid;
+  logic [NUM_BLOCKS-1:0][COUNT_W-1:0] in_merge_q;
   logic empty;
 
   assign pop_valid = rst_n && pop_request && head_valid[pop_choice];
+  assign release_valid = rst_n && release_request && (in_merge_q[release_choice] != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_merge_q <= '0;
+    end else begin
+      for (int b = 0; b < int'(NUM_BLOCKS); b++) begin
+        in_merge_q[b] <= in_merge_q[b] + COUNT_W'(pop_valid && (pop_choice == 2'(b))) -
+            COUNT_W'(release_valid && (release_choice == 2'(b)));
+      end
+    end
+  end
 
   kgl_admit_buffer #(
       .NUM_BLOCKS (NUM_BLOCKS),
       .MERGE_DEPTH(MERGE_DEPTH)
   ) u_buffer (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .ctrl_buffer_reserved    (reserved),
-      .ctrl_buffer_cap         (cap),
-      .admit_buffer_offer_valid(offer_valid && offer_open),
-      .admit_buffer_offer      (offer),
-      .buffer_admit_accept     (accept),
-      .admit_merge_head_valid  (head_valid),
-      .admit_merge_head        (head),
-      .admit_merge_pending     (pending),
-      .merge_admit_pop_valid   (pop_valid),
-      .merge_admit_pop_block   (BLOCK_W'(pop_choice)),
-      .buffer_admit_empty      (empty)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_buffer_reserved     (reserved),
+      .ctrl_buffer_cap          (cap),
+      .admit_buffer_offer_valid (offer_valid && offer_open),
+      .admit_buffer_offer       (offer),
+      .buffer_admit_accept      (accept),
+      .admit_merge_head_valid   (head_valid),
+      .admit_merge_head         (head),
+      .admit_merge_pending      (pending),
+      .merge_admit_pop_valid    (pop_valid),
+      .merge_admit_pop_block    (BLOCK_W'(pop_choice)),
+      .merge_admit_release_valid(release_valid),
+      .merge_admit_release_block(BLOCK_W'(release_choice)),
+      .buffer_admit_empty       (empty)
   );
 
   logic [INDEX_W-1:0] alloc_entry;
   logic [INDEX_W-1:0] release_entry;
   logic [NUM_BLOCKS-1:0][COUNT_W-1:0] occupancy;
   logic [COUNT_W-1:0] occupied;
+  logic [NUM_BLOCKS-1:0][COUNT_W-1:0] charged;
 
   assign alloc_entry   = u_buffer.alloc_entry;
   assign release_entry = u_buffer.release_entry;
   assign occupancy     = u_buffer.occupancy_q;
   assign occupied      = u_buffer.occupied_q;
+  assign charged       = u_buffer.charged_q;
 
   // Owner of each entry
   logic [MERGE_DEPTH-1:0] held_q;
@@ -185,14 +206,14 @@ module kgl_admit_buffer_top
       head_match[b] = (head_valid[b] == (expected_count_q[b] != '0)) &&
           (!head_valid[b] || (head[b].crystal[TAG_W-1:0] == expected_q[b][0]) &&
           (head[b].block == BLOCK_W'(b)));
-      if (int'(occupancy[b]) > int'(share_cfg[b].reserved)) begin
-        beyond_reserved = beyond_reserved + (COUNT_W + 3)'(occupancy[b]) -
+      if (int'(charged[b]) > int'(share_cfg[b].reserved)) begin
+        beyond_reserved = beyond_reserved + (COUNT_W + 3)'(charged[b]) -
             (COUNT_W + 3)'(share_cfg[b].reserved);
       end
     end
   end
 
-  assign offer_reserved = int'(occupancy[offer_block]) < int'(share_cfg[offer_block].reserved);
+  assign offer_reserved = int'(charged[offer_block]) < int'(share_cfg[offer_block].reserved);
 
   // No entry is taken while held, and only its owner releases it
   a_alloc_free :
@@ -207,6 +228,12 @@ module kgl_admit_buffer_top
       ((COUNT_W + 1)'(MERGE_DEPTH) - (COUNT_W + 1)'(u_buffer.fresh_q) +
       (COUNT_W + 1)'(u_buffer.free_count_q) + (COUNT_W + 1)'(occupied) ==
       (COUNT_W + 1)'(MERGE_DEPTH)));
+
+  // Every single keeps its charge from its write until its release
+  for (genvar b = 0; b < NUM_BLOCKS; b++) begin : g_charge
+    a_charge_held :
+    assert property (@(posedge clk) !rst_n || (charged[b] == expected_count_q[b] + in_merge_q[b]));
+  end
 
   // Reserved entries stay free for their own block
   a_shared_within_pool :

@@ -64,34 +64,49 @@ module kgl_admit_events_top
     single.crystal    = CRYSTAL_W'(input_tag_q[single_block]);
   end
 
-  // Merge model: pops a block that shows a head
+  // Merge model: pops a block that shows a head and releases the single a
+  // cycle later
   logic [NUM_BLOCKS-1:0] head_valid;
   kgl_single_t [NUM_BLOCKS-1:0] head;
   logic [NUM_BLOCKS-1:0] pending;
   logic pop_valid;
+  logic release_valid_q;
+  logic [1:0] release_block_q;
   kgl_single_event_t single_event;
   logic idle;
 
   assign pop_valid = rst_n && pop_request && head_valid[pop_choice];
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+      release_block_q <= '0;
+    end else begin
+      release_valid_q <= pop_valid;
+      release_block_q <= pop_choice;
+    end
+  end
+
   kgl_admit #(
       .NUM_BLOCKS (NUM_BLOCKS),
       .MERGE_DEPTH(MERGE_DEPTH)
   ) u_admit (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .ctrl_admit_horizon      (horizon_q),
-      .ctrl_admit_share_cfg    (share_cfg),
-      .ctrl_admit_block_clear  (block_clear),
-      .build_admit_single_valid(single_valid && rst_n),
-      .build_admit_single      (single),
-      .admit_merge_head_valid  (head_valid),
-      .admit_merge_head        (head),
-      .admit_merge_pending     (pending),
-      .merge_admit_pop_valid   (pop_valid),
-      .merge_admit_pop_block   (BLOCK_W'(pop_choice)),
-      .admit_ctrl_event        (single_event),
-      .admit_ctrl_idle         (idle)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_admit_horizon       (horizon_q),
+      .ctrl_admit_share_cfg     (share_cfg),
+      .ctrl_admit_block_clear   (block_clear),
+      .build_admit_single_valid (single_valid && rst_n),
+      .build_admit_single       (single),
+      .admit_merge_head_valid   (head_valid),
+      .admit_merge_head         (head),
+      .admit_merge_pending      (pending),
+      .merge_admit_pop_valid    (pop_valid),
+      .merge_admit_pop_block    (BLOCK_W'(pop_choice)),
+      .merge_admit_release_valid(release_valid_q),
+      .merge_admit_release_block(BLOCK_W'(release_block_q)),
+      .admit_ctrl_event         (single_event),
+      .admit_ctrl_idle          (idle)
   );
 
   // Buffer internals

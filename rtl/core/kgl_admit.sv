@@ -31,6 +31,10 @@ module kgl_admit
     input logic merge_admit_pop_valid,
     input logic [BLOCK_W-1:0] merge_admit_pop_block,
 
+    // Released singles return their buffer charge
+    input logic merge_admit_release_valid,
+    input logic [BLOCK_W-1:0] merge_admit_release_block,
+
     // Events and status
     output kgl_single_event_t admit_ctrl_event,
     output logic admit_ctrl_idle
@@ -299,19 +303,21 @@ module kgl_admit
       .NUM_BLOCKS (NUM_BLOCKS),
       .MERGE_DEPTH(MERGE_DEPTH)
   ) u_buffer (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .ctrl_buffer_reserved    (share_reserved),
-      .ctrl_buffer_cap         (share_cap),
-      .admit_buffer_offer_valid(offer_valid),
-      .admit_buffer_offer      (context_q[LAST_STAGE].single),
-      .buffer_admit_accept     (buffer_admit_accept),
-      .admit_merge_head_valid  (admit_merge_head_valid),
-      .admit_merge_head        (admit_merge_head),
-      .admit_merge_pending     (admit_merge_pending),
-      .merge_admit_pop_valid   (merge_admit_pop_valid),
-      .merge_admit_pop_block   (merge_admit_pop_block),
-      .buffer_admit_empty      (buffer_admit_empty)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_buffer_reserved     (share_reserved),
+      .ctrl_buffer_cap          (share_cap),
+      .admit_buffer_offer_valid (offer_valid),
+      .admit_buffer_offer       (context_q[LAST_STAGE].single),
+      .buffer_admit_accept      (buffer_admit_accept),
+      .admit_merge_head_valid   (admit_merge_head_valid),
+      .admit_merge_head         (admit_merge_head),
+      .admit_merge_pending      (admit_merge_pending),
+      .merge_admit_pop_valid    (merge_admit_pop_valid),
+      .merge_admit_pop_block    (merge_admit_pop_block),
+      .merge_admit_release_valid(merge_admit_release_valid),
+      .merge_admit_release_block(merge_admit_release_block),
+      .buffer_admit_empty       (buffer_admit_empty)
   );
 
   // One event per single

@@ -4,6 +4,8 @@
 // each block are also held in a head and a second register. A new single that
 // lands in the first two places is written straight into them, and a pop moves
 // the second up to the head while the RAM reads the third into the second.
+// The space rules count charges, which a single keeps from its write until
+// the merge releases it, so singles waiting inside the merge stay counted.
 module kgl_admit_buffer
   import kgl_pkg::*;
 #(
@@ -30,6 +32,10 @@ module kgl_admit_buffer
     input logic merge_admit_pop_valid,
     input logic [BLOCK_W-1:0] merge_admit_pop_block,
 
+    // Singles released by the merge, one cycle after the release
+    input logic merge_admit_release_valid,
+    input logic [BLOCK_W-1:0] merge_admit_release_block,
+
     output logic buffer_admit_empty
 );
 
@@ -42,9 +48,12 @@ module kgl_admit_buffer
   localparam int unsigned RESERVED_SUM_W = RESERVED_W + $clog2(NUM_BLOCKS) + 1;
   localparam logic [COUNT_W-1:0] DEPTH_COUNT = COUNT_W'(MERGE_DEPTH);
 
-  // Per-block queue state
-  logic [NUM_BLOCKS-1:0][COUNT_W-1:0] occupancy_q;
+  // Per-block charges, held from write to release
+  logic [NUM_BLOCKS-1:0][COUNT_W-1:0] charged_q;
   logic [NUM_BLOCKS-1:0][COUNT_W-1:0] shared_held_q;
+
+  // Per-block queue state, from write to pop
+  logic [NUM_BLOCKS-1:0][COUNT_W-1:0] occupancy_q;
   logic [NUM_BLOCKS-1:0] head_valid_q;
   kgl_single_t [NUM_BLOCKS-1:0] head_q;
   logic [NUM_BLOCKS-1:0][INDEX_W-1:0] head_entry_q;
@@ -66,6 +75,7 @@ module kgl_admit_buffer
   logic [INDEX_W-1:0] free_first_q;
   logic [INDEX_W-1:0] free_last_q;
   logic [COUNT_W-1:0] occupied_q;
+  logic [COUNT_W-1:0] charged_total_q;
   logic [COUNT_W-1:0] shared_q;
 
   // Shared pool, MERGE_DEPTH - sum(RESERVED)
@@ -85,12 +95,14 @@ module kgl_admit_buffer
   logic [INDEX_W-1:0] alloc_entry;
   logic take_free;
 
-  // Pop
+  // Pop and release
   logic [BLOCK_INDEX_W-1:0] pop_block;
   logic [INDEX_W-1:0] release_entry;
+  logic [BLOCK_INDEX_W-1:0] release_block;
   logic release_shared;
   logic [NUM_BLOCKS-1:0] pop_here;
   logic [NUM_BLOCKS-1:0] alloc_here;
+  logic [NUM_BLOCKS-1:0] release_here;
 
   // Chain of the popped and of the offered block
   logic [COUNT_W-1:0] pop_occupancy;
@@ -111,23 +123,25 @@ module kgl_admit_buffer
   logic [INDEX_W-1:0] refill_entry_q;
 
   logic [BLOCK_W-1:0] pop_block_unused;
+  logic [BLOCK_W-1:0] release_block_unused;
   logic [NUM_BLOCKS-1:0] second_valid_unused;
 
   assign offer_block = BLOCK_INDEX_W'(admit_buffer_offer.block);
-  assign pop_block   = BLOCK_INDEX_W'(merge_admit_pop_block);
+  assign pop_block = BLOCK_INDEX_W'(merge_admit_pop_block);
+  assign release_block = BLOCK_INDEX_W'(merge_admit_release_block);
 
   // Space: within the reservation, or under the cap while the pool lasts
   always_comb begin
     for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
-      below_reserved[block] = COMPARE_W'(occupancy_q[block]) <
+      below_reserved[block] = COMPARE_W'(charged_q[block]) <
           COMPARE_W'(ctrl_buffer_reserved[block]);
-      below_cap[block] = COMPARE_W'(occupancy_q[block]) < COMPARE_W'(ctrl_buffer_cap[block]);
+      below_cap[block] = COMPARE_W'(charged_q[block]) < COMPARE_W'(ctrl_buffer_cap[block]);
     end
   end
 
   assign offer_reserved = below_reserved[offer_block];
   assign offer_capped = below_cap[offer_block] && (shared_q < pool_q);
-  assign accept = admit_buffer_offer_valid && (occupied_q != DEPTH_COUNT) &&
+  assign accept = admit_buffer_offer_valid && (charged_total_q != DEPTH_COUNT) &&
       (offer_reserved || offer_capped);
   assign buffer_admit_accept = accept;
 
@@ -136,12 +150,13 @@ module kgl_admit_buffer
   assign take_free = accept && !fresh_left;
 
   assign release_entry = head_entry_q[pop_block];
-  assign release_shared = merge_admit_pop_valid && (shared_held_q[pop_block] != '0);
+  assign release_shared = merge_admit_release_valid && (shared_held_q[release_block] != '0);
 
   always_comb begin
     for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
-      pop_here[block]   = merge_admit_pop_valid && (pop_block == BLOCK_INDEX_W'(block));
+      pop_here[block] = merge_admit_pop_valid && (pop_block == BLOCK_INDEX_W'(block));
       alloc_here[block] = accept && (offer_block == BLOCK_INDEX_W'(block));
+      release_here[block] = merge_admit_release_valid && (release_block == BLOCK_INDEX_W'(block));
     end
   end
 
@@ -197,12 +212,13 @@ module kgl_admit_buffer
   // Free entries and totals
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fresh_q      <= '0;
-      free_count_q <= '0;
-      free_first_q <= '0;
-      free_last_q  <= '0;
-      occupied_q   <= '0;
-      shared_q     <= '0;
+      fresh_q         <= '0;
+      free_count_q    <= '0;
+      free_first_q    <= '0;
+      free_last_q     <= '0;
+      occupied_q      <= '0;
+      charged_total_q <= '0;
+      shared_q        <= '0;
     end else begin
       if (accept && fresh_left) begin
         fresh_q <= fresh_q + 1'b1;
@@ -219,6 +235,7 @@ module kgl_admit_buffer
       free_count_q <= free_count_q - COUNT_W'(take_free) + COUNT_W'(merge_admit_pop_valid);
 
       occupied_q <= occupied_q + COUNT_W'(accept) - COUNT_W'(merge_admit_pop_valid);
+      charged_total_q <= charged_total_q + COUNT_W'(accept) - COUNT_W'(merge_admit_release_valid);
       shared_q <= shared_q + COUNT_W'(accept && !offer_reserved) - COUNT_W'(release_shared);
     end
   end
@@ -226,8 +243,9 @@ module kgl_admit_buffer
   // Per-block queues
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      occupancy_q    <= '0;
+      charged_q      <= '0;
       shared_held_q  <= '0;
+      occupancy_q    <= '0;
       head_valid_q   <= '0;
       second_valid_q <= '0;
       refill_q       <= '0;
@@ -235,11 +253,13 @@ module kgl_admit_buffer
       chain_last_q   <= '0;
     end else begin
       for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
-        occupancy_q[block] <= occupancy_q[block] + COUNT_W'(alloc_here[block]) -
-            COUNT_W'(pop_here[block]);
+        charged_q[block] <= charged_q[block] + COUNT_W'(alloc_here[block]) -
+            COUNT_W'(release_here[block]);
         shared_held_q[block] <= shared_held_q[block] +
             COUNT_W'(alloc_here[block] && !offer_reserved) -
-            COUNT_W'(pop_here[block] && (shared_held_q[block] != '0));
+            COUNT_W'(release_here[block] && (shared_held_q[block] != '0));
+        occupancy_q[block] <= occupancy_q[block] + COUNT_W'(alloc_here[block]) -
+            COUNT_W'(pop_here[block]);
 
         // Head
         if (pop_here[block]) begin
@@ -343,6 +363,7 @@ module kgl_admit_buffer
 
   // Upper block bits at small builds, and the second valid for the checker
   assign pop_block_unused = merge_admit_pop_block;
+  assign release_block_unused = merge_admit_release_block;
   assign second_valid_unused = second_valid_q;
 
 endmodule

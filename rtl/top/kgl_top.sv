@@ -229,20 +229,22 @@ module kgl_top
       .NUM_BLOCKS (NUM_BLOCKS),
       .MERGE_DEPTH(MERGE_DEPTH)
   ) u_admit (
-      .clk                     (clk),
-      .rst_n                   (rst_sync_n),
-      .ctrl_admit_horizon      (ctrl_admit_horizon),
-      .ctrl_admit_share_cfg    (ctrl_admit_share_cfg),
-      .ctrl_admit_block_clear  (ctrl_admit_block_clear),
-      .build_admit_single_valid(build_admit_single_valid),
-      .build_admit_single      (build_admit_single),
-      .admit_merge_head_valid  (admit_merge_head_valid),
-      .admit_merge_head        (admit_merge_head),
-      .admit_merge_pending     (admit_merge_pending),
-      .merge_admit_pop_valid   (merge_admit_pop_valid),
-      .merge_admit_pop_block   (merge_admit_pop_block),
-      .admit_ctrl_event        (admit_ctrl_event),
-      .admit_ctrl_idle         (admit_ctrl_idle)
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .ctrl_admit_horizon       (ctrl_admit_horizon),
+      .ctrl_admit_share_cfg     (ctrl_admit_share_cfg),
+      .ctrl_admit_block_clear   (ctrl_admit_block_clear),
+      .build_admit_single_valid (build_admit_single_valid),
+      .build_admit_single       (build_admit_single),
+      .admit_merge_head_valid   (admit_merge_head_valid),
+      .admit_merge_head         (admit_merge_head),
+      .admit_merge_pending      (admit_merge_pending),
+      .merge_admit_pop_valid    (merge_admit_pop_valid),
+      .merge_admit_pop_block    (merge_admit_pop_block),
+      .merge_admit_release_valid(merge_egress_single_valid),
+      .merge_admit_release_block(merge_egress_single.block),
+      .admit_ctrl_event         (admit_ctrl_event),
+      .admit_ctrl_idle          (admit_ctrl_idle)
   );
 
   kgl_merge #(

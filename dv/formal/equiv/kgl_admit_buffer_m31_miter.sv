@@ -15,7 +15,9 @@ module kgl_admit_buffer_m31_miter
     input logic admit_buffer_offer_valid,
     input kgl_single_t admit_buffer_offer,
     input logic merge_admit_pop_valid,
-    input logic [BLOCK_W-1:0] merge_admit_pop_block
+    input logic [BLOCK_W-1:0] merge_admit_pop_block,
+    input logic merge_admit_release_valid,
+    input logic [BLOCK_W-1:0] merge_admit_release_block
 );
 
   // Reset in the first cycle, and at will later
@@ -43,44 +45,54 @@ module kgl_admit_buffer_m31_miter
       .NUM_BLOCKS (NUM_BLOCKS),
       .MERGE_DEPTH(MERGE_DEPTH)
   ) u_gold (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .ctrl_buffer_reserved    (ctrl_buffer_reserved),
-      .ctrl_buffer_cap         (ctrl_buffer_cap),
-      .admit_buffer_offer_valid(admit_buffer_offer_valid),
-      .admit_buffer_offer      (admit_buffer_offer),
-      .buffer_admit_accept     (gold.accept),
-      .admit_merge_head_valid  (gold.head_valid),
-      .admit_merge_head        (gold.head),
-      .admit_merge_pending     (gold.pending),
-      .merge_admit_pop_valid   (merge_admit_pop_valid),
-      .merge_admit_pop_block   (merge_admit_pop_block),
-      .buffer_admit_empty      (gold.empty)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_buffer_reserved     (ctrl_buffer_reserved),
+      .ctrl_buffer_cap          (ctrl_buffer_cap),
+      .admit_buffer_offer_valid (admit_buffer_offer_valid),
+      .admit_buffer_offer       (admit_buffer_offer),
+      .buffer_admit_accept      (gold.accept),
+      .admit_merge_head_valid   (gold.head_valid),
+      .admit_merge_head         (gold.head),
+      .admit_merge_pending      (gold.pending),
+      .merge_admit_pop_valid    (merge_admit_pop_valid),
+      .merge_admit_pop_block    (merge_admit_pop_block),
+      .merge_admit_release_valid(merge_admit_release_valid),
+      .merge_admit_release_block(merge_admit_release_block),
+      .buffer_admit_empty       (gold.empty)
   );
 
   kgl_admit_buffer_gate #(
       .NUM_BLOCKS (NUM_BLOCKS),
       .MERGE_DEPTH(MERGE_DEPTH)
   ) u_gate (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .ctrl_buffer_reserved    (ctrl_buffer_reserved),
-      .ctrl_buffer_cap         (ctrl_buffer_cap),
-      .admit_buffer_offer_valid(admit_buffer_offer_valid),
-      .admit_buffer_offer      (admit_buffer_offer),
-      .buffer_admit_accept     (gate.accept),
-      .admit_merge_head_valid  (gate.head_valid),
-      .admit_merge_head        (gate.head),
-      .admit_merge_pending     (gate.pending),
-      .merge_admit_pop_valid   (merge_admit_pop_valid),
-      .merge_admit_pop_block   (merge_admit_pop_block),
-      .buffer_admit_empty      (gate.empty)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_buffer_reserved     (ctrl_buffer_reserved),
+      .ctrl_buffer_cap          (ctrl_buffer_cap),
+      .admit_buffer_offer_valid (admit_buffer_offer_valid),
+      .admit_buffer_offer       (admit_buffer_offer),
+      .buffer_admit_accept      (gate.accept),
+      .admit_merge_head_valid   (gate.head_valid),
+      .admit_merge_head         (gate.head),
+      .admit_merge_pending      (gate.pending),
+      .merge_admit_pop_valid    (merge_admit_pop_valid),
+      .merge_admit_pop_block    (merge_admit_pop_block),
+      .merge_admit_release_valid(merge_admit_release_valid),
+      .merge_admit_release_block(merge_admit_release_block),
+      .buffer_admit_empty       (gate.empty)
   );
 
   // The merge pops only a block that shows a head
   always_comb begin
     assume (!merge_admit_pop_valid || ((int'(merge_admit_pop_block) < int'(NUM_BLOCKS)) &&
         gold.head_valid[merge_admit_pop_block]));
+  end
+
+  // The merge releases only a single it has popped, so the charges then
+  // exceed the entries
+  always_comb begin
+    assume (!merge_admit_release_valid || (u_gold.charged_total_q > u_gold.occupied_q));
   end
 
   // Same data state in both copies before the reset
@@ -111,6 +123,8 @@ module kgl_admit_buffer_m31_miter
 
   // State stays in step
   assert property (@(posedge clk) u_gold.occupancy_q == u_gate.occupancy_q);
+  assert property (@(posedge clk) u_gold.charged_q == u_gate.charged_q);
+  assert property (@(posedge clk) u_gold.charged_total_q == u_gate.charged_total_q);
   assert property (@(posedge clk) u_gold.shared_held_q == u_gate.shared_held_q);
   assert property (@(posedge clk) u_gold.head_valid_q == u_gate.head_valid_q);
   assert property (@(posedge clk) u_gold.head_q == u_gate.head_q);
@@ -151,8 +165,10 @@ module kgl_admit_buffer_m31_miter
 
   assign occupancy_sum = sum_tree[0];
 
+  // A write checks the charged total, which covers the entries
   assert property (@(posedge clk) occupancy_sum == SUM_W'(u_gold.occupied_q));
-  assert property (@(posedge clk) u_gold.occupied_q <= COUNT_W'(MERGE_DEPTH));
+  assert property (@(posedge clk) u_gold.occupied_q <= u_gold.charged_total_q);
+  assert property (@(posedge clk) u_gold.charged_total_q <= COUNT_W'(MERGE_DEPTH));
 
   for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
     assert property (@(posedge clk) !u_gold.head_valid_q[block] ||
