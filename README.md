@@ -154,16 +154,16 @@ built yet.
   the specification's pulse-pair resolution of 8 instants (6 measured with
   the generator's pulse). Its counters equal the model's, but its accounting
   identity against injected pulses cannot hold and is not checked.
-- `tb_kgl_top_overload` fails on both seeds (listed in `KNOWN_FAILS`). With
-  the link stalled and both coincidence queues full, so that the merge
-  releases nothing, the buffer writes more singles than the charge rule
-  allows. Block 10 (`RESERVED` 1, `CAP` 5, pool free) gets 12 singles and
-  writes 10 of them where 5 are expected. With the pool used up, blocks 14
-  and 15 (`RESERVED` 3 and 4) write 5 and 6 of 11, and the pool taker writes
-  25 where 24 entries are free. After block 8 lowered its reservation from
-  16 to 2 while holding 10 singles and every entry was released, a second
-  stall refuses block 8's one single, although the block holds nothing,
-  and block 13 writes only 7 singles into a free pool of 28.
+- `tb_kgl_top_overload` fails on both seeds (listed in `KNOWN_FAILS`). The
+  buffer now writes exactly what the charge rule allows while the merge is
+  stalled. The test's release between its two stalls sets the link to full
+  and waits for a quiet stream, but the stream has already been idle for far
+  longer than the quiet time, so the wait ends at once and the second stall
+  starts before the chip has released anything. The chip still holds the
+  singles of the first stall (11 charges of block 8 against its new
+  reservation of 2, and the pool used up), so it refuses block 8's single
+  and all of block 13's, where the model, which released everything,
+  accepts them.
 - A commit to a locked, running block before any sync has been accepted
   since reset (time base phase not aligned to the lane tags) differs from
   the model: `BLK_STATUS` shows the drain about 5 instants later, and the
