@@ -232,11 +232,11 @@ The head of a non-empty block is therefore valid in every cycle, and
 as a port and the checker asserts its definition.
 
 Entries that were never used are handed out in index order by a counter, so
-nothing depends on RAM or link contents after reset. Released entries are
+nothing depends on RAM or link contents after reset. Popped entries are
 linked into a free list through the same link array and are used once the
 counter has passed ``MERGE_DEPTH``. In one cycle the link array takes two reads
 (the popped block's next entry and the free list's next entry) and two writes
-(an append and a release).
+(an append and a pop).
 
 Space follows the rules of the specification, and it is counted in charges
 rather than in entries. A single holds a charge of its block from its write
@@ -290,9 +290,9 @@ registered stages, so it follows a reservation change two cycles late. The
 decision uses the counts at the start of the cycle.
 
 For example, block 10 with ``RESERVED`` 1 and ``CAP`` 5 and the merge stalled
-writes 5 singles, whether they sit in its queue or in the merge. When the
-charges fell at the pop, it wrote 10, because the 5 singles in its leaf
-slot and in node FIFOs had left the count.
+writes 5 singles, whether they sit in its queue or in the merge. A count
+that fell at the pop would let it write 10, because 5 of them can wait in
+its leaf slot and in node FIFOs.
 
 Events
 ~~~~~~
