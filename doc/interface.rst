@@ -469,8 +469,11 @@ either ``occ_b < RESERVED_b``, which charges the entry to the block's
 reservation, or ``occ_b < CAP_b`` and ``shared`` is below the pool, which
 charges it to the pool. Otherwise it is dropped and counted in
 ``BUFFER_FULL_DROP``. An entry keeps its charge until the merge releases it,
-and a release of one of block ``b``'s entries frees a pool charge of ``b``
-while ``b`` has one. Software must keep the sum of reservations at or below
+that is until the coincidence unit takes the single, and a release of one of
+block ``b``'s entries frees a pool charge of ``b`` while ``b`` has one.
+Singles that the merge has taken out of the buffer but not yet released still
+hold their charges and count in ``occ_b``. A release in cycle ``c`` frees its
+charge for singles that reach the buffer in cycle ``c + 2`` or later. Software must keep the sum of reservations at or below
 ``MERGE_DEPTH``.
 
 While the reservations do not change, every block holds at most
@@ -606,7 +609,9 @@ more than 256 singles fall within ``DELAY`` samples, which at a delay of 1,024
 samples needs more than 28 M singles/s.
 
 The coincidence unit never drops a record. A full prompt or delayed queue
-stalls it, and through it the merge.
+stalls it, and through it the merge. The stall reaches the merge after the
+coincidence unit has taken a few more singles into its pipeline, and how many
+is free for verification.
 
 Egress
 ------

@@ -121,6 +121,9 @@ endtask
 task automatic kgl_top_overload_release();
   kgl_dpi_hold_merge(u_bench.model, 0);
   u_bench.link.set_profile(LINK_FULL);
+
+  // Stalled cycles count as quiet, so the count restarts with the link
+  u_bench.idle_stream_cycles = 0;
   u_bench.wait_stream_quiet();
 endtask
 
