@@ -150,16 +150,6 @@ built yet.
   the specification's pulse-pair resolution of 8 instants (6 measured with
   the generator's pulse). Its counters equal the model's, but its accounting
   identity against injected pulses cannot hold and is not checked.
-- `tb_kgl_top_overload` fails on both seeds (listed in `KNOWN_FAILS`). The
-  buffer now writes exactly what the charge rule allows while the merge is
-  stalled. The test's release between its two stalls sets the link to full
-  and waits for a quiet stream, but the stream has already been idle for far
-  longer than the quiet time, so the wait ends at once and the second stall
-  starts before the chip has released anything. The chip still holds the
-  singles of the first stall (11 charges of block 8 against its new
-  reservation of 2, and the pool used up), so it refuses block 8's single
-  and all of block 13's, where the model, which released everything,
-  accepts them.
 - A commit to a locked, running block before any sync has been accepted
   since reset (time base phase not aligned to the lane tags) differs from
   the model: `BLK_STATUS` shows the drain about 5 instants later, and the
