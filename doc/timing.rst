@@ -366,22 +366,29 @@ runtime is that of the flow alone, with ``NUM_CORES=4`` on a shared machine.
      - 70 min
      - pass
    * - ``kgl_egress``
-     - not read
+     - 26,936
      - all
      - 0
-     - 328.1
-     - 20.9
-     - 838.0
-     - -2.9
-     - about 60 min
-     - fail
+     - 333.9
+     - 35.2
+     - 835.6
+     - 10.3
+     - 138 min
+     - pass
 
-``kgl_egress`` misses hold at the fast corner on 12 endpoints by up to
-2.9 ps. Each runs from the input port ``coinc_egress_delayed`` straight into
-the write data pins of the delayed queue's register file macro, with no cell
-between them. The flow's hold repair left these paths failing in this run, and
-the fix is either a register on the queue's write data or a hold margin for
-port-to-macro paths in the layout configuration. Neither has been tried.
+The ``kgl_egress`` row is from commit 4778814, whose egress RTL is the
+current one. The first layout of the unit (commit 7c889a0) missed hold at the
+fast corner by 2.9 ps on 12 paths from the input port
+``coinc_egress_delayed`` straight into the write data pins of the delayed
+queue's register file macro. The routed parasitics made those wires faster
+than the estimates that CTS and global route repair against, so
+``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 20 ps for every layout.
+With it the tightest hold path at the fast corner is a read pointer into the
+same macro's read address (10.3 ps), and the run took 138 minutes and
+10.4 GB on a machine under a load of about 20. The ``kgl_merge`` and
+``kgl_admit`` rows were laid out without the margin, and ``kgl_admit`` has
+changed since (the buffer charge now lasts until the release), so its row is
+not from the current RTL.
 
 In ``kgl_merge`` the worst setup path at both corners is the horizon
 compare (``ctrl_merge_horizon[1]`` to ``horizon_before_q[47]``, 11 cells).
@@ -392,9 +399,10 @@ macro in ``kgl_admit`` (9.6 ps at BC) and the removal check of ``rst_n``.
 The detailed router took about 50 minutes of each run, and the peak memory
 was 5.0 GB for ``kgl_merge`` and 7.1 GB for ``kgl_admit``.
 
-``make pnr-reset`` passes on the ``kgl_merge`` layout. Every control output
-of the routed netlist is known at each of the 4 cycles in reset and the 32
-cycles after it.
+``make pnr-reset`` passes on the ``kgl_merge`` layout and on the
+``kgl_egress`` layout of commit 4778814. Every control output of the routed
+netlist is known at each of the 4 cycles in reset and the 32 cycles after
+it.
 
 Netlist checks
 ^^^^^^^^^^^^^^
@@ -994,15 +1002,17 @@ under Running, and at 16 blocks the same path has 613.0 ps.
 Not yet run
 -----------
 
-- ``make pnr`` has passed on ``kgl_merge`` and ``kgl_admit`` only.
-  ``kgl_egress``, ``kgl_blockbuild``, ``kgl_lane``, ``kgl_ctrl`` and
-  ``kgl_coinc`` have not completed a layout.
+- ``make pnr`` has passed on ``kgl_merge``, ``kgl_admit`` and
+  ``kgl_egress`` only, and ``kgl_admit`` has changed since its layout.
+  ``kgl_blockbuild``, ``kgl_lane``, ``kgl_ctrl`` and ``kgl_coinc`` have not
+  completed a layout.
 - ``make gate-test`` has not yet run on the current RTL (see Netlist
   checks). Where it has run, it covers one test on one seed at one build,
   and only the synthesized netlist. No routed netlist of
   ``kgl_top`` exists, because the chip is laid out unit by unit.
-- The reset check from X has run on the routed ``kgl_merge`` only. The
-  other units have been checked on their synthesized netlists.
+- The reset check from X has run on the routed ``kgl_merge`` and
+  ``kgl_egress`` only. The other units have been checked on their
+  synthesized netlists.
 - Synthesis is timed at the slow corner only. The fast corner and hold are
   checked only in the layout runs.
 - ``kgl_blockbuild`` has not been synthesized at 32 blocks, and
