@@ -116,8 +116,8 @@ names an earlier commit.
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 26 caught, 4 proved equivalent, 0 survive, 0 not run, none waived | `make mutants` |
 | worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before the frame timer and lane dead-time changes of `kgl_ctrl` and `kgl_lane`. The current lane at 16 bits: +509.7 ps (commit 569efb3). See `doc/timing.rst` | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +390.1 ps, no failing endpoint, 1,173,531 cells, on commit 8f3d9ce | `make synth` |
-| routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge`: all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit`: all, 0, WC +166.5 / +34.7 ps, BC +752.9 / +9.6 ps. `kgl_egress`: all, 0, WC +328.1 / +20.9 ps, BC +838.0 / -2.9 ps (fails). Other units not run | `make pnr` |
-| routed `kgl_merge` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it, layout of commit 7c889a0 with the single-unit bench of 829f788 | `make pnr-reset` |
+| routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge`: all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit`: all, 0, WC +166.5 / +34.7 ps, BC +752.9 / +9.6 ps. `kgl_egress` (commit 4778814, with the 20 ps hold margin): all, 0, WC +333.9 / +35.2 ps, BC +835.6 / +10.3 ps. `kgl_merge` and `kgl_admit` on commit 7c889a0, and `kgl_admit` has changed since. Other units not laid out | `make pnr` |
+| routed `kgl_merge` and `kgl_egress` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it (`kgl_merge`: layout of commit 7c889a0 with the single-unit bench of 829f788; `kgl_egress`: layout of commit 4778814) | `make pnr-reset` |
 | synthesized netlists of the seven units at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every control output known after reset | 7 of 7 pass, on commit 6ec8af6 (routed netlists of the other units not yet made) | `make pnr-reset PNR_DIR=build/syn PNR_RESET_STEM=1_2_yosys` |
 | synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every output known after reset | every output known in every cycle of reset and the 32 after it (85 s), on commit 6ec8af6 | `make gate-reset` |
 | synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, chain test of that size (`kgl_top_sweep_small`) on seed 1 in Verilator | passes one top-level test | passes in full, same stream as the RTL run (59 singles, 22 prompt, 7 frame marks), 259 s wall time, on the RTL of commit 4778814 (not yet run on the current RTL) | `make gate-test` |
@@ -161,18 +161,19 @@ built yet.
   They were not moved into register files, because the apply copies every
   setting of a block and a frame boundary captures every counter in one
   cycle, which a RAM port cannot do without a change of the specification.
-- `make synth` of the full chip (commit 8f3d9ce, RTL equal to the current
-  one) meets timing at the slow corner only. Hold and the fast corner are
+- `make synth` of the full chip was last run on commit 8f3d9ce, before the
+  lane's start-step commit decision and the buffer charge change, and meets
+  timing at the slow corner only. The two changed units meet it on their
+  own (`kgl_lane` at 16 bits +509.7 ps, `kgl_admit` at 16 blocks +304.0 ps). Hold and the fast corner are
   timed only in the unit layouts. The hierarchy is kept, but slang gives
   every instance a module of its own, so the 16 lanes are synthesized one by
   one rather than once.
-- `make pnr` has passed on `kgl_merge` and `kgl_admit` only. `kgl_egress`
-  routes with no DRC violation but misses hold at the fast corner by 2.9 ps
-  on 12 paths from the input port `coinc_egress_delayed` straight into the
-  write data of the delayed queue's register file macro (see
-  `doc/timing.rst`). The layout of `kgl_blockbuild` was stopped before it
-  finished, and `kgl_lane`, `kgl_ctrl` and `kgl_coinc` (each past
-  40,000 cells even at the reduced build) have not been started.
+- `make pnr` has passed on `kgl_merge`, `kgl_admit` and `kgl_egress` only,
+  and `kgl_admit` has changed since its layout (a buffer charge now lasts
+  until the release). The layout of `kgl_blockbuild` has not finished, and
+  `kgl_lane`, `kgl_ctrl` and `kgl_coinc` (each past 40,000 cells even at the
+  reduced build) have not been started. The `kgl_egress` layout ran with the
+  20 ps hold margin that `syn/config.mk` now sets, and the others without it.
 - `make gate-test` passed on the RTL of commit 4778814 and has not yet run
   on the current RTL, because its Verilator build (about 4.5 GB) was
   stopped when the shared machine ran short of memory. It runs one
@@ -183,7 +184,20 @@ built yet.
   comparison among them, are left out (see `doc/timing.rst`). The
   reset-from-X check has run on the routed `kgl_merge` only, and on the
   synthesized netlists of the other units and of `kgl_top`.
-- The coverage exclusions name lines by number and must be checked again
-  whenever those files change. Eight of them stand for branches that end in
-  `return`, which Verilator 5.052 never counts
-  (`dv/tests/cases/verilator_return_coverage.sv`).
+- Eight coverage exclusions stand for branches that end in `return`, which
+  Verilator 5.052 never counts (`dv/tests/cases/verilator_return_coverage.sv`).
+- A few lane cases around a relock are defined by the specification but not
+  run by any test: `CTRL.RUN` changing during a relocked drain by the time
+  base (the model counts the relocked instants by their own run bit, the lane
+  counts steps), a relock whose instants are out of phase with the time base,
+  where the model still processes the instant whose last sample comes at or
+  after the apply and the lane drops it (an arrival there would differ in
+  `DRAIN_LOSS`), and a second pending commit taken at the first start after
+  a drain by instants.
+- `DELAY_LINE_DROPS` is compared with the model only where no copy falls due
+  within about a sample of a new single. At equal times the chip drops one or
+  two more singles than the model when the line is full, because the
+  specification does not fix the progress at the moment a single is copied,
+  and the model frees copies up to its own progress, which can be later than
+  the single being copied. `kgl_top_coinc_loss` keeps its trains away from
+  that case.
