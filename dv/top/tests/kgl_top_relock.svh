@@ -23,6 +23,9 @@ if (1) begin : kgl_top_relock
   localparam int POLL_LIMIT = 100;
   localparam longint unsigned CYCLE_LIMIT = 2_000_000;
 
+  // Lane bits by a variable, because every build compiles this test and the
+  // smallest has no block 6
+  int relocked = RELOCKED;
   int seed;
   int commit_address;
   int ticket;
@@ -120,12 +123,12 @@ if (1) begin : kgl_top_relock
         if (count == start_count - longint'(COMMIT_LEAD) && ticket < 0) begin
           ticket = u_bench.apb_post(ACCESS_WRITE, commit_address, 1 << RELOCKED, STROBE_ALL);
         end
-        u_bench.lane_valid[RELOCKED] = 1'b0;
+        u_bench.lane_valid[relocked] = 1'b0;
         @(negedge u_bench.clk);
       end
-      if (!u_bench.lane_valid[RELOCKED] || u_bench.lane_tag[2*RELOCKED+:2] != 2'd0) begin
+      if (!u_bench.lane_valid[relocked] || u_bench.lane_tag[2*relocked+:2] != 2'd0) begin
         u_bench.error($sformatf("round %0d: the relock cycle carries valid %0b and tag %0d", round,
-                                u_bench.lane_valid[RELOCKED], u_bench.lane_tag[2*RELOCKED+:2]));
+                                u_bench.lane_valid[relocked], u_bench.lane_tag[2*relocked+:2]));
       end
       if (kgl_dpi_counter(u_bench.model, RELOCKED, ACCEPTED_OFFSET) <=
           u_bench.singles_delivered[RELOCKED]) begin
