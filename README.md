@@ -111,8 +111,9 @@ names an earlier commit.
 | target 4, other blocks' singles and coincidences that differ from the run without the flood (20.15 M triggers/s, 200,000 instants) | 0 | 0 of 12,038 singles, 3,508 prompt and 1,362 delayed records | `make target4` |
 | pulse-pair spacing at which every pair gives two arrivals, generator pulse shape | the specification's R is 8 instants | 6 instants (ratios 1:1 and 4:1), 5 (1:4) | `tb_kgl_lane` case `pair_spacing` |
 | proofs of order, ownership, release once, coincidence policies and coincidence priority (FIFO, skid, arbiter, admission, merge, prompt and delayed windows, egress) | proofs at small sizes, depth stated | 15 of 15 pass, 6 by k-induction and 9 bounded at depths 11 to 21 (see `doc/test_plan.rst`) | `make formal` |
-| RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.4% of lines (3,068 of 3,085), 98.9% of branches (1,003 of 1,014) | `make coverage` |
-| test plan cover points hit | every one | 52 of 55 in the last full run. `c_delayed_queue_full_long_stall`, `c_reset_in_packet_stalled` and `c_commit_block_buffered` were hit later by `kgl_top_long_stall`, `kgl_top_reset_stall` and `kgl_top_reconfig` in coverage runs of their own | `make coverage` |
+| RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.6% of lines (3,086 of 3,098), 98.9% of branches (1,011 of 1,022), on commit 9618cb2 without the two runs of the small chain test, which did not build there | `make coverage` |
+| test plan cover points hit | every one | 55 of 55, same run | `make coverage` |
+| loss counters made to count by a top-level test against the model | every one | every per-block and coincidence loss counter except `LATE_DROP`, which no legal setting can make count (`kgl_top_late` checks it stays 0 and `kgl_admit_chk` asserts it) | `make test` |
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 26 caught, 4 proved equivalent, 0 survive, 0 not run, none waived | `make mutants` |
 | worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before the frame timer and lane dead-time changes of `kgl_ctrl` and `kgl_lane`. The current lane at 16 bits: +509.7 ps (commit 569efb3). See `doc/timing.rst` | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +390.1 ps, no failing endpoint, 1,173,531 cells, on commit 8f3d9ce | `make synth` |
