@@ -117,8 +117,8 @@ gate_var = $(call syn_var,kgl_top,$(PNR_BLOCKS),$(PNR_SAMPLE_WIDTH),$(PNR_MERGE_
 # The chain test at that build, from its top-level test build (SIM_<test>
 # and the TB_, SRCS_, VFLAGS_ and PLUSARGS_ of dv/top/top.mk). The bench
 # drives and observes the ports only, and the stream checker compares every
-# packet with the model there. kgl_top_model_chk is left out, because it
-# binds into kgl_blockbuild.
+# packet with the model there. kgl_top_model_chk and the cover points are
+# left out, because they bind into the units.
 GATE_TEST ?= kgl_top_sweep_small
 GATE_BUILD = $(SIM_$(GATE_TEST))
 GATE_SEED ?= 1
@@ -126,7 +126,7 @@ GATE_PLUSARGS ?=
 GATE_TIMEOUT ?= 14400
 GATE_SOURCES = $(filter %_pkg.sv,$(RTL_SOURCES)) $(MACRO_MODELS) $(GATE_NETLIST) \
   syn/kgl_top_gate.sv dv/checkers/kgl_top_chk.sv syn/kgl_top_gate_bind.sv \
-  $(filter-out dv/checkers/kgl_top_model_%,$(SRCS_$(GATE_BUILD))) \
+  $(filter-out dv/checkers/kgl_top_model_% $(COVERAGE_SOURCES),$(SRCS_$(GATE_BUILD))) \
   $(wildcard $(TEST_DIR_$(GATE_BUILD))/*.sv)
 
 # The gate-level model is about 220 MB of C++, so we compile it without
