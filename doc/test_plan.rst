@@ -939,51 +939,57 @@ about 290 s. That is about one 16-block top-level build, and a separate
 coverage pass would add 15 builds and 29 runs, so we keep the points in every
 simulation build.
 
-The table gives the wall time of each target in two runs on the same 8-core
-machine. Both were taken under load, so both columns are pessimistic. A
-layout ran on 4 of the cores throughout, and other builds, simulations and
-proofs shared the rest at a load average of about 20 (the first run began at
-a load of 1.5, which rose to about 20 within ten minutes). The earlier structure was measured one target at a time with
-``JOBS=4`` on commit 4778814, and its test target was stopped after 47
-minutes, when 25 of its 30 builds were done and no top-level test had run. A
-top-level build took 13 to 17 minutes there. The current structure was
-measured with ``.ci/run`` in a fresh clone of commit 742cabd with an empty
-``HOME`` and ``JOBS=8``. The commit after it only starts the longest builds
-first and was not measured on its own.
+The table gives the wall time of each target of ``.ci/run`` in fresh clones
+with an empty ``HOME`` on an 8-core machine, taken from the times at which
+each target wrote its summary. The first column is the earlier structure, one
+target at a time with ``JOBS=4`` on commit 4778814 while a layout and other
+builds loaded the machine (its test target was stopped after 47 minutes,
+with 25 of its 30 builds done). The two runs of the current structure were
+made on commits 9618cb2 and 6cdfa1d with ``JOBS=8``. No layout ran then, but
+a gate-level synthesis with two cores ran beside the first, and its
+netlist flattening and gate-level build beside the second. In the first run
+the 4-block build failed on a test that indexed block 6 (fixed in the next
+commit), so its two short runs are missing there.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - Before (4778814, ``JOBS=4``)
-     - After (742cabd, ``JOBS=8``)
-   * - ``lint``
+     - Before (4778814)
+     - 9618cb2
+     - 6cdfa1d
+   * - ``lint`` with the SciPy install
      - 25 s
-     - 145 s, with the install of SciPy and 54 Verible checks
+     - 23 s
+     - 31 s
    * - ``test``
      - more than 47 min (stopped)
-     - 43.3 min (65 passed, 1 known failure)
+     - 8.4 min (78 passed, 2 not built)
+     - 12.3 min (80 passed)
    * - ``elab``
      - not measured
-     - 40 s
+     - 20 s
+     - 26 s
    * - ``formal``
      - not measured
-     - 2.6 min (12 proofs)
+     - 3.4 min (15 proofs)
+     - 5.0 min (15 proofs)
    * - ``coverage``
      - not measured (30 builds and 29 runs)
-     - 1 s (merge and check of the runs of ``make test``)
+     - 1 s
+     - 1 s
    * - ``mutants``
      - not measured
-     - still running after 18 min, with 10 of 30 rows done and the top-level
-       rows building
+     - 13.7 min (26 killed, 4 proved)
+     - 13.0 min (26 killed, 4 proved)
+   * - whole ``.ci/run``
+     - not measured
+     - 26.2 min
+     - 31.3 min (passes)
 
-In the run above every build of ``make test`` started at once, each with 8
-compile jobs, so the two 32-block builds took 28 and 30 minutes of wall time
-(the 16-block build 20 minutes) and set the length of the target. The same
-run reached 99.3% of lines (3,064 of 3,085) and 98.4% of branches (998 of
-1,014) and hit 52 of the 55 cover points, the three known misses. The longest
-run was ``kgl_top_snapshot`` (353 s). We have not measured an idle machine or
-a machine with 2 cores.
+We have not measured a machine with 2 cores, where the planted faults, each
+of which builds its own copy of a test configuration, would take most of the
+time.
 
 Results
 -------
