@@ -115,7 +115,7 @@ names an earlier commit.
 | test plan cover points hit | every one | 55 of 55, same run | `make coverage` |
 | loss counters made to count by a top-level test against the model | every one | every per-block and coincidence loss counter except `LATE_DROP`, which no legal setting can make count (`kgl_top_late` checks it stays 0 and `kgl_admit_chk` asserts it) | `make test` |
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 26 caught, 4 proved equivalent, 0 survive, 0 not run, none waived, on commit 6cdfa1d | `make mutants` |
-| `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | about 30 minutes | 31.3 min with 80 tests passed, 0 failed, on commit 6cdfa1d beside a gate-level build (26.2 min on 9618cb2 beside a synthesis, see `doc/test_plan.rst`) | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | aim of 30 minutes | 31.3 min with 80 tests passed, 0 failed, on commit 6cdfa1d beside a gate-level build (26.2 min on 9618cb2 beside a synthesis, see `doc/test_plan.rst`) | `.ci/run` |
 | worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before the frame timer and lane dead-time changes of `kgl_ctrl` and `kgl_lane`. The current lane at 16 bits: +509.7 ps (commit 569efb3). See `doc/timing.rst` | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +390.1 ps, no failing endpoint, 1,173,531 cells, on commit 8f3d9ce | `make synth` |
 | routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge`: all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit`: all, 0, WC +166.5 / +34.7 ps, BC +752.9 / +9.6 ps. `kgl_egress` (commit 4778814, with the 20 ps hold margin): all, 0, WC +333.9 / +35.2 ps, BC +835.6 / +10.3 ps. `kgl_merge` and `kgl_admit` on commit 7c889a0, and `kgl_admit` has changed since. Other units not laid out | `make pnr` |
