@@ -122,7 +122,7 @@ names an earlier commit.
 | routed `kgl_merge` and `kgl_egress` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it (`kgl_merge`: layout of commit 7c889a0 with the single-unit bench of 829f788; `kgl_egress`: layout of commit 4778814) | `make pnr-reset` |
 | synthesized netlists of the seven units at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every control output known after reset | 7 of 7 pass, on commit 6ec8af6 (routed netlists of the other units not yet made) | `make pnr-reset PNR_DIR=build/syn PNR_RESET_STEM=1_2_yosys` |
 | synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every output known after reset | every output known in every cycle of reset and the 32 after it (85 s), on commit 6ec8af6 | `make gate-reset` |
-| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, chain test of that size (`kgl_top_sweep_small`) on seed 1 in Verilator | passes one top-level test | passes in full, same stream as the RTL run (59 singles, 22 prompt, 7 frame marks), 259 s wall time, on the RTL of commit 4778814 (not yet run on the current RTL) | `make gate-test` |
+| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, chain test of that size (`kgl_top_sweep_small`) on seed 1 in Verilator | passes one top-level test | passes in full, same stream as the RTL run (59 singles, 22 prompt, 7 frame marks), 355 s wall time, on commit 0b1dde8 (first passed on the RTL of 4778814) | `make gate-test` |
 
 ## Known issues
 
@@ -176,16 +176,13 @@ built yet.
   `kgl_lane`, `kgl_ctrl` and `kgl_coinc` (each past 40,000 cells even at the
   reduced build) have not been started. The `kgl_egress` layout ran with the
   20 ps hold margin that `syn/config.mk` now sets, and the others without it.
-- `make gate-test` passed on the RTL of commit 4778814 and has not yet run
-  on the current RTL, because its Verilator build (about 4.5 GB) was
-  stopped when the shared machine ran short of memory. It runs one
-  top-level test (the chain test at 4 blocks, one seed) on the synthesized
-  `kgl_top` only. The netlist is
-  flattened into gates from the cells' Liberty functions, with no timing,
-  and the checkers that bind into the units, the block builder's model
+- `make gate-test` runs one top-level test (the chain test at 4 blocks, one
+  seed) on the synthesized `kgl_top` only. The netlist is flattened into
+  gates from the cells' Liberty functions, with no timing, and the checkers that bind into the units, the block builder's model
   comparison among them, are left out (see `doc/timing.rst`). The
-  reset-from-X check has run on the routed `kgl_merge` only, and on the
-  synthesized netlists of the other units and of `kgl_top`.
+  reset-from-X check has run on the routed `kgl_merge` and `kgl_egress`
+  only, and on the synthesized netlists of the other units and of `kgl_top`
+  (commit 6ec8af6, before the lane and buffer changes).
 - Eight coverage exclusions stand for branches that end in `return`, which
   Verilator 5.052 never counts (`dv/tests/cases/verilator_return_coverage.sv`).
 - A few lane cases around a relock are defined by the specification but not
