@@ -46,6 +46,13 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Rows are cut 3 um around each macro, one more than the placement halo. The
+# macro placer leaves some macros a fraction of a micron more than two halos
+# apart, and with rows cut at the halo that sliver kept a few sites that the
+# resizer filled with buffers the detailed placer could not legalize.
+export MACRO_ROWS_HALO_X = 3
+export MACRO_ROWS_HALO_Y = 3
+
 # Hold repair aims 20 ps past zero. The parasitics of the final route make
 # some short paths faster than the estimates that CTS and global route repair
 # against, and a port wired straight into a macro pin then missed hold at the
