@@ -586,11 +586,26 @@ merged order of the later of the two, then of the earlier. Pairs left out by
 the block order are not counted anywhere. With the prompt or delayed enable
 of ``COINC_POLICY`` clear, that window reports and counts nothing.
 
-The delay line holds 256 singles. A single that finds it full is not copied
-and counts one in ``DELAY_LINE_DROPS``. Each window array holds one alive
-single per block and input stream, so the delayed processor keeps originals
-and copies apart. A single is alive until the progress passes its time plus
-``2*WINDOW``, when every pair it can be part of is decided. A single that
+The delay line holds up to 256 copies. A single ``S`` is copied when its
+original leaves the two-way merge for the delayed processor, not when it
+reaches the coincidence unit. The merge sends a copy ahead of an original only
+when the copy's time is earlier, so by then every copy with a time before
+``t(S)`` has left the line. The line then holds exactly the copies with a time
+of ``t(S)`` or later, and a copy at ``t(S)`` itself counts as held. When 256
+copies are held, ``S`` is not copied and counts one in ``DELAY_LINE_DROPS``.
+Otherwise ``S`` is copied. Which singles are dropped therefore depends only
+on the merged stream, not on stalls or on the progress. For example, take a
+full line whose oldest copies are at ``t - 1``, ``t`` and ``t + 1`` (in 1/64
+sample), and two singles at ``t``. The copy at ``t - 1`` leaves ahead of the
+first single, which then finds 255 copies and is copied. The second single
+finds 256, the one at ``t`` among them, and is dropped. The delay line
+overflows only when more than 256 singles fall within ``DELAY`` samples, which
+at a delay of 1,024 samples needs more than 28 M singles/s.
+
+Each window array holds one alive single per block and input stream, so the
+delayed processor keeps originals and copies apart. A single is alive until
+the progress passes its time plus ``2*WINDOW``, when every pair it can be part
+of is decided. A single that
 finds its block's entry still alive, that is a single of the block that entered
 the array at most ``2*WINDOW`` earlier, counts one in ``WINDOW_OVERFLOWS`` and
 takes part in no pair. A single outside the energy window does not enter the
@@ -604,9 +619,7 @@ than 2 instants before its arrival, and the search ends at ``a + d + 3``, so
 lone pulses never overflow a window. A pulse below the arrival threshold that
 comes shortly before a larger one raises ``y`` ahead of it and can move that
 pulse's crossing back to its arrival instant, which lets a window overflow
-with legal settings. The delay line overflows only when
-more than 256 singles fall within ``DELAY`` samples, which at a delay of 1,024
-samples needs more than 28 M singles/s.
+with legal settings.
 
 The coincidence unit never drops a record. A full prompt or delayed queue
 stalls it, and through it the merge. The stall reaches the merge after the
