@@ -203,20 +203,33 @@ Delay line
 ~~~~~~~~~~
 
 Every original is written into a 256-entry ``kgl_ram_1r1w`` (the wrapper maps
-256 x 99 bits onto four ``fakeregfile_128x64``) as it is taken. A four-entry
-prefetch FIFO reads the oldest copies back and adds ``64 x DELAY``. The merge
-of the two streams sends a copy ahead of a waiting original only when its time
-is strictly earlier, and with no original waiting only once the input progress
-has reached it. While copies are buffered but none is in the prefetch yet, the
-merge holds, because that copy may be the earliest. The delayed-stream progress
-is the earlier of the waiting original's time less one (or the input progress)
-and the prefetched copy's time less one. It is held while a copy is hidden.
+256 x 99 bits onto four ``fakeregfile_128x64``) in the cycle it leaves the
+two-way merge below. A four-entry prefetch FIFO reads the oldest copies back
+and adds ``64 x DELAY``. The merge of the two streams sends a copy ahead of a
+waiting original only when its time is strictly earlier, and with no original
+waiting only once the input progress has reached it. While copies are held but
+none is in the prefetch yet, the merge holds, because that copy may be the
+earliest. The delayed-stream progress is the earlier of the waiting original's
+time less one (or the input progress) and the prefetched copy's time less one.
+It is held while a copy is hidden. Each original produces two items for the
+delayed window, so with the delayed window enabled the unit takes at most one
+single every two cycles over time (225 M singles/s).
 
-The line counts every copy from its write until it leaves the prefetch. A copy
-that finds 256 there is dropped and counted in ``DELAY_LINE_DROPS``. Each
-original produces two items for the delayed window, so with the delayed window
-enabled the unit takes at most one single every two cycles over time (225 M
-singles/s).
+We copy at the merge rather than at the input because only there is the set
+of held copies fixed by the times. The original has just gone ahead of the
+head copy, so every copy still held is at or after its time, and the drop
+decision is the same whatever the stalls and the progress did before. The
+count ``held_q`` covers every copy from that decision until it leaves the
+prefetch, and an original that finds 256 is not copied and is counted in
+``DELAY_LINE_DROPS``.
+
+The decision depends on ``out_ready`` and on the 54-bit compare of the head
+copy with the original, so the RAM write is registered and lands one cycle
+later. The copy enters ``held_q`` at once, which keeps the next decision exact
+and makes the merge hold while the copy is hidden. The unread count that
+starts a read steps only on the landed write, so a read never reaches an
+address before its write. The write data register follows every waiting
+original, which keeps the decision off its 99-bit enable.
 
 Backpressure and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -256,11 +269,14 @@ Verification
        case of a delayed pair with the original before and after the copy,
        doubles, triples and chains under all three policies, energy window and
        pair map, wrap inside a window, outputs held for 30,000 cycles while the
-       delayed window fills, delay-line overflow, window overflow, disabled
-       windows, resets in mid-traffic
+       delayed window fills, delay-line overflow, a full delay line meeting
+       singles at the times of its oldest copies at full rate and under
+       stalls, window overflow, disabled windows, resets in mid-traffic
    * - ``kgl_merge_chk``, ``kgl_coinc_chk``
      - merged order and ties, release below the horizon, progress, handshakes,
-       record ranges and order, strobes
+       record ranges and order, strobes, and against the checker's own copy
+       of the delay line: copies in line order, every held copy at or after a
+       copied single, drops only with 256 held
    * - ``dv/formal/kgl_merge_order.sby``
      - four blocks, bounded at 14 cycles from reset: merged order with ties,
        each block's singles released once each and in turn, pops only of

@@ -1,9 +1,10 @@
 // Delay line and the two-way merge of originals with delayed copies.
-// Every original is copied into a RAM FIFO as it arrives, and copies come
-// back through a short prefetch FIFO with their delayed time added. A copy
-// goes out before an original only when its time is earlier, and with no
-// original waiting only once the progress has reached it. The progress of
-// the merged stream follows what is still waiting.
+// Each original is copied into a RAM FIFO in the cycle it leaves the merge,
+// unless the line already holds 256 copies. Copies come back through a short
+// prefetch FIFO with their delayed time added. A copy goes out before an
+// original only when its time is earlier, and with no original waiting only
+// once the progress has reached it, so the copies held at a write are exactly
+// those at or after the original's time.
 module kgl_coinc_delay
   import kgl_pkg::*;
 (
@@ -47,9 +48,6 @@ module kgl_coinc_delay
   logic        original_valid;
   kgl_single_t original;
   logic        original_take;
-  logic        accept;
-
-  assign accept = in_valid && in_ready;
 
   kgl_skid #(
       .WIDTH($bits(kgl_single_t))
@@ -69,23 +67,25 @@ module kgl_coinc_delay
   logic        [ LINE_ADDR_W-1:0] read_addr_q;
   logic        [LINE_COUNT_W-1:0] held_q;
   logic        [LINE_COUNT_W-1:0] unread_q;
-  logic                           line_write;
+  logic                           line_copy;
+  logic                           line_write_q;
+  kgl_single_t                    line_write_data_q;
   logic                           line_read;
   logic                           read_landing_q;
   kgl_single_t                    line_data;
   logic                           copy_take;
 
-  assign line_write = accept && enable && (held_q != LINE_COUNT_W'(LINE_DEPTH));
-  assign event_drop = accept && enable && (held_q == LINE_COUNT_W'(LINE_DEPTH));
+  assign line_copy  = original_take && enable && (held_q != LINE_COUNT_W'(LINE_DEPTH));
+  assign event_drop = original_take && enable && (held_q == LINE_COUNT_W'(LINE_DEPTH));
 
   kgl_ram_1r1w #(
       .DEPTH(LINE_DEPTH),
       .WIDTH($bits(kgl_single_t))
   ) u_line (
       .clk    (clk),
-      .wr_en  (line_write),
+      .wr_en  (line_write_q),
       .wr_addr(write_addr_q),
-      .wr_data(in_single),
+      .wr_data(line_write_data_q),
       .rd_en  (line_read),
       .rd_addr(read_addr_q),
       .rd_data(line_data)
@@ -130,16 +130,28 @@ module kgl_coinc_delay
       held_q         <= '0;
       unread_q       <= '0;
       read_landing_q <= 1'b0;
+      line_write_q   <= 1'b0;
     end else begin
       read_landing_q <= line_read;
-      if (line_write) begin
+      line_write_q   <= line_copy;
+      if (line_write_q) begin
         write_addr_q <= write_addr_q + 1'b1;
       end
       if (line_read) begin
         read_addr_q <= read_addr_q + 1'b1;
       end
-      held_q   <= held_q + LINE_COUNT_W'(line_write) - LINE_COUNT_W'(copy_take);
-      unread_q <= unread_q + LINE_COUNT_W'(line_write) - LINE_COUNT_W'(line_read);
+      held_q   <= held_q + LINE_COUNT_W'(line_copy) - LINE_COUNT_W'(copy_take);
+      unread_q <= unread_q + LINE_COUNT_W'(line_write_q) - LINE_COUNT_W'(line_read);
+    end
+  end
+
+  // The copy decision waits on the merge, so the write is registered and
+  // lands a cycle later. The copy counts as held at once and as unread only
+  // once it has landed. The data follows every waiting original, which keeps
+  // the decision off the enable of 99 flops.
+  always_ff @(posedge clk) begin
+    if (original_valid) begin
+      line_write_data_q <= original;
     end
   end
 
