@@ -32,7 +32,17 @@ module kgl_coinc_chk
     input logic           [           1:0]                 window_idle,
     input logic           [           1:0]                 window_report,
     input logic           [           1:0]                 window_report_ready,
-    input kgl_coinc_t     [           1:0]                 window_report_record
+    input kgl_coinc_t     [           1:0]                 window_report_record,
+
+    // Delay unit internals: its merged stream, drop strobe, idle and delay
+    input logic        delay_valid,
+    input logic        delay_ready,
+    input kgl_single_t delay_single,
+    input logic        delay_copy,
+    input kgl_time_t   delay_stream_time,
+    input logic        delay_drop,
+    input logic        delay_idle,
+    input kgl_time_t   delay_offset
 );
 
   kgl_time_t              delay_time;
@@ -451,6 +461,88 @@ module kgl_coinc_chk
     a_history_room :
     assert property (@(posedge clk) disable iff (!rst_n) !lost_q);
   end
+
+  // Delay line
+  // The checker keeps its own line of the singles copied, in order, until
+  // their copies leave the delay unit. A single is copied as its original
+  // leaves, and every copy held then must be at or after its time. The line
+  // is in time order, so the oldest copy stands for all of them.
+  localparam int unsigned LINE_DEPTH = 256;
+  localparam int unsigned LINE_ADDR_W = $clog2(LINE_DEPTH);
+  localparam int unsigned LINE_COUNT_W = LINE_ADDR_W + 1;
+
+  kgl_single_t                    line_q            [LINE_DEPTH];
+  logic        [ LINE_ADDR_W-1:0] line_first_q;
+  logic        [ LINE_ADDR_W-1:0] line_next_q;
+  logic        [LINE_COUNT_W-1:0] line_held_q;
+  logic                           line_full;
+  kgl_time_t                      line_oldest;
+  logic                           delay_sent;
+  logic                           original_out;
+  logic                           copy_out;
+  logic                           line_copied;
+  logic                           delay_seen_q;
+  kgl_time_t                      delay_last_q;
+  logic                           delay_last_copy_q;
+
+  assign delay_sent = delay_valid && delay_ready;
+  assign original_out = delay_sent && !delay_copy && cfg.delayed_enable;
+  assign copy_out = delay_sent && delay_copy;
+  assign line_copied = original_out && !delay_drop;
+  assign line_full = line_held_q == LINE_COUNT_W'(LINE_DEPTH);
+  assign line_oldest = line_q[line_first_q].time_stamp + delay_offset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_first_q      <= '0;
+      line_next_q       <= '0;
+      line_held_q       <= '0;
+      delay_seen_q      <= 1'b0;
+      delay_last_q      <= '0;
+      delay_last_copy_q <= 1'b0;
+    end else begin
+      if (line_copied) begin
+        line_next_q <= line_next_q + 1'b1;
+      end
+      if (copy_out) begin
+        line_first_q <= line_first_q + 1'b1;
+      end
+      line_held_q <= line_held_q + LINE_COUNT_W'(line_copied) - LINE_COUNT_W'(copy_out);
+      if (delay_sent) begin
+        delay_seen_q      <= 1'b1;
+        delay_last_q      <= delay_stream_time;
+        delay_last_copy_q <= delay_copy;
+      end else if (delay_idle) begin
+        delay_seen_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_copied) begin
+      line_q[line_next_q] <= delay_single;
+    end
+  end
+
+  a_delay_stream_order :
+  assert property (@(posedge clk) disable iff (!rst_n) delay_sent && delay_seen_q |-> !time_before(
+      delay_stream_time, delay_last_q
+  ) && !(delay_stream_time == delay_last_q && delay_last_copy_q && !delay_copy));
+  a_delay_copy_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_out |-> line_held_q != '0 && delay_single == line_q[line_first_q] &&
+      delay_stream_time == line_oldest);
+  a_delay_held_at_or_after :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      original_out && line_held_q != '0 |-> !time_before(
+      line_oldest, delay_single.time_stamp
+  ));
+  a_delay_drop_full :
+  assert property (@(posedge clk) disable iff (!rst_n) delay_drop |-> original_out && line_full);
+  a_delay_copy_room :
+  assert property (@(posedge clk) disable iff (!rst_n) original_out && !line_full |-> !delay_drop);
+  a_delay_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) delay_idle |-> line_held_q == '0);
 
   // Counter strobes
   a_killed_range :

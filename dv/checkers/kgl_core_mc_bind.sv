@@ -48,5 +48,13 @@ bind kgl_coinc kgl_coinc_chk #(
     .window_idle               ({delayed_idle, prompt_idle}),
     .window_report             ({u_delayed.report_y, u_prompt.report_y}),
     .window_report_ready       ({u_delayed.out_skid_ready, u_prompt.out_skid_ready}),
-    .window_report_record      ({u_delayed.record_y, u_prompt.record_y})
+    .window_report_record      ({u_delayed.record_y, u_prompt.record_y}),
+    .delay_valid               (delayed_valid),
+    .delay_ready               (delayed_ready),
+    .delay_single              (delayed_single),
+    .delay_copy                (delayed_copy),
+    .delay_stream_time         (delayed_time),
+    .delay_drop                (delay_drop),
+    .delay_idle                (delay_idle),
+    .delay_offset              (delay_time_q)
 );
