@@ -22,6 +22,8 @@ module tb_kgl_coinc;
       seed = 1;
     end
     void'($urandom(seed));
+    // done starts from a random value until the bench clears it at time 0
+    @(posedge clk);
     wait (done);
     $display("PASS tb_kgl_coinc");
     $finish;

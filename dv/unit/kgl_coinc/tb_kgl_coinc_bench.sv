@@ -109,9 +109,8 @@ module tb_kgl_coinc_bench
     end
     if (with_copies) begin
       foreach (singles[i]) begin
-        // Copies not yet due are certainly still in the line. Tests keep the
-        // line far from full except for bursts inside one delay, where this
-        // count is exact.
+        // When the original leaves, the copies earlier than it have gone
+        // and every later or equal copy is still held
         while (kept.size() != 0 && key_of(
             kept[0]
         ) < key_of(
@@ -422,9 +421,10 @@ module tb_kgl_coinc_bench
     progress_restart = 1'b1;
   endtask
 
-  // Send the stream, close it and check every record and counter
+  // Send the stream, close it and check every record and counter. A hand
+  // case also gives its delay-line drops, which the reference must agree with.
   task automatic run_segment(input string name, output outcome_t prompt_result,
-                             output outcome_t delayed_result, input int drops_expected = 0);
+                             output outcome_t delayed_result, input int drops_expected = -1);
     item_t prompt_items[$];
     item_t delayed_items[$];
     int    drops;
@@ -471,11 +471,15 @@ module tb_kgl_coinc_bench
            prompt_result.overflows + delayed_result.overflows
            ));
     end
-    if (drop_events != drops_expected || drops != drops_expected) begin
-      fail($sformatf("%s: %0d delay-line drops, expected %0d", name, drop_events, drops_expected));
+    if (drops_expected >= 0 && drops != drops_expected) begin
+      fail($sformatf(
+           "%s: reference gives %0d delay-line drops, not %0d", name, drops, drops_expected));
     end
-    $display("tb_kgl_coinc: %s: %0d singles, %0d prompt, %0d delayed, %0d killed", name,
-             accepted.size(), prompt_seen.size(), delayed_seen.size(), killed_events);
+    if (drop_events != drops) begin
+      fail($sformatf("%s: %0d delay-line drops, expected %0d", name, drop_events, drops));
+    end
+    $display("tb_kgl_coinc: %s: %0d singles, %0d prompt, %0d delayed, %0d killed, %0d drops", name,
+             accepted.size(), prompt_seen.size(), delayed_seen.size(), killed_events, drop_events);
     clear_segment();
   endtask
 
@@ -768,7 +772,42 @@ module tb_kgl_coinc_bench
     random_stream(54'd123_000_000, 500, 64 * 3);
     run_segment("after reset", prompt_result, delayed_result);
 
-    done = 1'b1;
+    // Delay line full as its oldest copies fall due around new singles
+    // The 256 copies in the line start at t - 1, t and t + 1, and two singles
+    // come at each of t, t + 1 and t + 2. The first of each two follows the
+    // copy before it out of the line and is copied. The second finds 256
+    // copies at or after its own time, the one at that time included, and is
+    // dropped. The second round stalls the input and the delayed output, and
+    // the drops must not change.
+    for (int round = 0; round < 2; round++) begin
+      kgl_time_t t;
+      kgl_time_t delay_units;
+      configure(POLICY_ALL_PAIRS, 8, 1024);
+      delay_units = kgl_time_t'({cfg.delay, 6'd0});
+      t = 54'd100_000_000 + delay_units;
+      for (int i = 0; i < 3; i++) begin
+        stream.push_back(make_single(i, t - delay_units - 1 + kgl_time_t'(i), 500));
+      end
+      for (int i = 3; i < int'(LINE_DEPTH); i++) begin
+        stream.push_back(make_single(
+                         i % NUM_BLOCKS, t - delay_units + 1 + BURST_STEP * kgl_time_t'(i), 500));
+      end
+      for (int step = 0; step < 3; step++) begin
+        stream.push_back(make_single(3 + 2 * step, t + kgl_time_t'(step), 500));
+        stream.push_back(make_single(4 + 2 * step, t + kgl_time_t'(step), 500));
+      end
+      if (round == 1) begin
+        valid_percent         = 40;
+        delayed_ready_percent = 30;
+        lag_limit             = 12;
+      end
+      run_segment($sformatf("delay line full at equal times %0d", round), prompt_result,
+                  delayed_result, 3);
+    end
+    valid_percent         = 100;
+    delayed_ready_percent = 100;
+
+    done                  = 1'b1;
   end
 
 endmodule
