@@ -164,6 +164,8 @@ module kgl_coinc_delay
 
   assign copy_first    = time_before(head.delayed_time, original.time_stamp);
   assign copy_due      = !time_before(in_progress, head.delayed_time);
+  // held_q counts a copy whose write has not landed yet, so no original
+  // overtakes a copy that the prefetch cannot show
   assign copy_hidden   = !head_valid && (held_q != '0);
   assign send_copy     = head_valid && (original_valid ? copy_first : copy_due);
   assign send_original = original_valid && !send_copy && !copy_hidden;
