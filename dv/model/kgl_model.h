@@ -401,6 +401,9 @@ struct kgl_model {
     uint64_t progress;
     struct kgl_fifo delayed_originals;
     struct kgl_fifo delay_line;
+    uint64_t delay_line_left;
+    int delay_line_left_valid;
+    uint32_t delay_line_edge[3][2];
     struct kgl_coinc_window prompt;
     struct kgl_coinc_window delayed;
     uint32_t global_counter[KGL_GLOBAL_COUNTERS];
@@ -447,6 +450,7 @@ uint32_t kgl_model_pending(const struct kgl_model *model);
 uint32_t kgl_model_counter(const struct kgl_model *model, int block, int counter);
 uint32_t kgl_model_global_counter(const struct kgl_model *model, int counter);
 uint32_t kgl_model_warnings(const struct kgl_model *model, int warning);
+uint32_t kgl_model_delay_line_edge(const struct kgl_model *model, int offset, int dropped);
 int kgl_model_block_exact(const struct kgl_model *model, int block);
 int kgl_model_heff(const struct kgl_model *model, int block);
 
@@ -528,6 +532,7 @@ int kgl_dpi_counter(int id, int block, int offset);
 int kgl_dpi_global_counter(int id, int address);
 int kgl_dpi_block_exact(int id, int block);
 int kgl_dpi_warnings(int id, int kind);
+int kgl_dpi_delay_line_edge(int id, int offset, int dropped);
 int kgl_dpi_hit_count(int id, int block);
 long long kgl_dpi_hit_time(int id, int block);
 long long kgl_dpi_hit_arrival(int id, int block);

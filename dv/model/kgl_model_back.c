@@ -477,10 +477,46 @@ static int next_release(const struct kgl_model *model, uint64_t horizon, int all
     return chosen;
 }
 
-static void release(struct kgl_model *model, int b, int *delay_line_used)
+/* Copies still held for a single at the given time, counted from the newest */
+static int delay_line_held(const struct kgl_model *model, uint64_t time)
+{
+    size_t index = model->delay_line.count;
+    int held = 0;
+
+    while (index > 0 && held < KGL_MODEL_DELAY_LINE) {
+        const struct kgl_model_single *copy = kgl_fifo_at(&model->delay_line, --index);
+
+        if (kgl_time_difference(copy_time(model, copy), time) < 0)
+            break;
+        held++;
+    }
+    return held;
+}
+
+/* Singles decided by a copy one LSB either side of their own time. The
+ * deciding copy is the 256th newest, which may have left just before. */
+static void note_delay_line_edge(struct kgl_model *model, uint64_t time, int dropped)
+{
+    size_t count = model->delay_line.count;
+    uint64_t edge;
+    int64_t offset;
+
+    if (count >= KGL_MODEL_DELAY_LINE)
+        edge = copy_time(model, kgl_fifo_at(&model->delay_line, count - KGL_MODEL_DELAY_LINE));
+    else if (count == KGL_MODEL_DELAY_LINE - 1 && model->delay_line_left_valid)
+        edge = model->delay_line_left;
+    else
+        return;
+    offset = kgl_time_difference(edge, time);
+    if (offset >= -1 && offset <= 1)
+        model->delay_line_edge[offset + 1][dropped]++;
+}
+
+static void release(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
     struct kgl_model_single single = *(struct kgl_model_single *)kgl_fifo_at(&block->buffer, 0);
+    int dropped;
 
     kgl_fifo_pop(&block->buffer);
     if (block->pool_entries > 0)
@@ -491,12 +527,13 @@ static void release(struct kgl_model *model, int b, int *delay_line_used)
         window_add(model, &model->prompt, &single, single.time, 0);
     if (model->global.delayed_enable) {
         *(struct kgl_model_single *)kgl_fifo_push(&model->delayed_originals) = single;
-        if (*delay_line_used >= KGL_MODEL_DELAY_LINE) {
+        dropped = delay_line_held(model, single.time) == KGL_MODEL_DELAY_LINE;
+        note_delay_line_edge(model, single.time, dropped);
+        if (dropped) {
             model->global_counter[KGL_GLOBAL_DELAY_LINE_DROPS]++;
             model->warning[KGL_WARN_DELAY_LINE]++;
         } else {
             *(struct kgl_model_single *)kgl_fifo_push(&model->delay_line) = single;
-            (*delay_line_used)++;
         }
     }
 }
@@ -522,6 +559,8 @@ static void merge_delayed(struct kgl_model *model, int all)
             time = copy_time(model, copy);
             window_add(model, &model->delayed, copy, time, 1);
             kgl_fifo_pop(&model->delay_line);
+            model->delay_line_left = time;
+            model->delay_line_left_valid = 1;
         }
     }
 }
@@ -530,21 +569,10 @@ static void back_advance(struct kgl_model *model, int all)
 {
     uint64_t horizon = (model->count - KGL_MODEL_MERGE_BOUND) & KGL_MODEL_COUNT_MASK;
     uint64_t progress = (64 * horizon - 1) & KGL_MODEL_TIME_MASK;
-    int delay_line_used = (int)model->delay_line.count;
-    size_t index;
     int b;
 
-    /* copies that leave at this progress free their entries first */
-    for (index = 0; index < model->delay_line.count; index++) {
-        const struct kgl_model_single *copy = kgl_fifo_at(&model->delay_line, index);
-
-        if (kgl_time_difference(copy_time(model, copy), progress) > 0)
-            break;
-        delay_line_used--;
-    }
-
     while ((all || !model->merge_held) && (b = next_release(model, horizon, all)) >= 0)
-        release(model, b, &delay_line_used);
+        release(model, b);
     if (!all)
         model->progress = progress;
 
@@ -605,6 +633,8 @@ void kgl_back_reset(struct kgl_model *model)
 {
     kgl_fifo_clear(&model->delayed_originals);
     kgl_fifo_clear(&model->delay_line);
+    model->delay_line_left_valid = 0;
+    memset(model->delay_line_edge, 0, sizeof model->delay_line_edge);
     window_reset(&model->prompt);
     window_reset(&model->delayed);
     model->progress = (64 * ((model->count - KGL_MODEL_MERGE_BOUND) & KGL_MODEL_COUNT_MASK) - 1) &
@@ -967,6 +997,14 @@ uint32_t kgl_model_global_counter(const struct kgl_model *model, int counter)
     if (counter < 0 || counter >= KGL_GLOBAL_COUNTERS)
         return 0;
     return model->global_counter[counter];
+}
+
+/* offset -1, 0 or 1 of the deciding copy from the single, copied or dropped */
+uint32_t kgl_model_delay_line_edge(const struct kgl_model *model, int offset, int dropped)
+{
+    if (offset < -1 || offset > 1)
+        return 0;
+    return model->delay_line_edge[offset + 1][dropped != 0];
 }
 
 uint32_t kgl_model_warnings(const struct kgl_model *model, int warning)

@@ -749,6 +749,13 @@ int kgl_dpi_warnings(int id, int kind)
     return model == NULL ? 0 : (int)kgl_model_warnings(model, kind);
 }
 
+int kgl_dpi_delay_line_edge(int id, int offset, int dropped)
+{
+    struct kgl_model *model = model_of(id);
+
+    return model == NULL ? 0 : (int)kgl_model_delay_line_edge(model, offset, dropped);
+}
+
 /* Expected hits of a lane */
 
 static const struct kgl_model_hit *hit_of(int id, int block)

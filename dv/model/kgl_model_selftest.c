@@ -528,6 +528,47 @@ static void test_window_losses(void)
     kgl_model_free(model);
 }
 
+/* A full delay line whose oldest copy A falls due one LSB after, at and one
+ * LSB before three new singles. Only copies due at or after a single's own
+ * time are held for it, so the first two are dropped and the third is copied.
+ * With A on the last LSB of a sample, the third single comes an instant after
+ * A's copy has left. */
+static void test_delay_line_edge(int fraction)
+{
+    struct kgl_model *model = fresh(8, 14, 512);
+    uint64_t a = 64 * 2000 + (uint64_t)fraction;
+    uint64_t due = a + 64 * 1024;
+    int index;
+
+    model->global.delay = 1024;
+    model->global.window = 8;
+    inject(model, 0, a, 400);
+    for (index = 0; index < 256; index++)
+        inject(model, 4 + index % 3, 64 * (2002 + (uint64_t)index), 400);
+    inject(model, 1, due - 1, 400);
+    inject(model, 2, due, 400);
+    inject(model, 3, due + 1, 400);
+    inject(model, 7, due + 1 + 64 * 1024 + 2, 400);
+    run_cycles(model, 4 * 4400);
+    kgl_model_finish(model);
+
+    CHECK_EQ(kgl_model_global_counter(model, KGL_GLOBAL_DELAY_LINE_DROPS), 3);
+    CHECK_EQ(kgl_model_delay_line_edge(model, 1, 1), 1);
+    CHECK_EQ(kgl_model_delay_line_edge(model, 0, 1), 1);
+    CHECK_EQ(kgl_model_delay_line_edge(model, -1, 0), 1);
+    CHECK_EQ(kgl_model_delay_line_edge(model, 1, 0) + kgl_model_delay_line_edge(model, 0, 0) +
+                 kgl_model_delay_line_edge(model, -1, 1),
+             0);
+
+    /* A's copy meets all three originals, and only the third has a copy for block 7 */
+    CHECK_EQ(kgl_model_expect_count(model, KGL_CLASS_DELAYED, 0), 4);
+    expect_coinc(model, 1, 0, 1, a, -1);
+    expect_coinc(model, 1, 0, 2, a, 0);
+    expect_coinc(model, 1, 0, 3, a, 1);
+    expect_coinc(model, 1, 3, 7, due + 1, 2);
+    kgl_model_free(model);
+}
+
 static void test_admission(void)
 {
     struct kgl_model *model = fresh(2, 14, 8);
@@ -1331,6 +1372,8 @@ int main(void)
     test_pair_rules();
     test_wrap();
     test_window_losses();
+    test_delay_line_edge(32);
+    test_delay_line_edge(63);
     test_admission();
     test_lanes();
     test_lane_rules(0);

@@ -113,6 +113,11 @@ package kgl_top_tb_pkg;
     input int id,
     input int kind
   );
+  import "DPI-C" function int kgl_dpi_delay_line_edge(
+    input int id,
+    input int offset,
+    input int dropped
+  );
   import "DPI-C" function int kgl_dpi_expect_count(
     input int id,
     input int class_id,
