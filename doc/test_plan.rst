@@ -208,16 +208,25 @@ Tests
      - 4
    * - ``kgl_top_coinc_loss``
      - 16, 14, 128
-     - Trains of 20 bursts, 40 instants apart, in which every block fires
-       within one sample, so 16 singles fall inside one prompt window of
+     - Trains of 20 bursts, 40 instants apart, in which 13 blocks fire
+       within one sample, so 13 singles fall inside one prompt window of
        255/64 sample. They run under kill all and highest energy on the full
        pair map, with the link stalled through the train, and under all
        pairs on a pair map that joins every block to the last one only. A
-       train spans less than the delay of 1,024 samples, so its last 64
-       singles find the delay line full and count in ``DELAY_LINE_DROPS``.
-       One delay and one burst later the last two blocks fire again, so
-       every copy that found room gives delayed records and every dropped
-       one gives none. ``WINDOW_OVERFLOWS`` must stay at the model's 0.
+       pulse on block 3 comes first and a train spans less than the delay of
+       1,024 samples, so the delay line holds that pulse's copy and 255
+       burst singles, and the last 5 count in ``DELAY_LINE_DROPS``. Exactly
+       one delay later the same pulse comes on blocks 7, 3 and 11, which
+       have equal pedestals, no noise and coarse offsets of -1, 0 and +1/64
+       sample. Their singles fall one LSB before, at and one LSB after the
+       copy, so the first two are dropped and the third is copied. Then the
+       last two blocks fire again, and each burst meets the copies of the
+       same burst of the first train within about a sample. From the model,
+       the test prints how many singles met a full line whose oldest copy
+       was one LSB before, at or one LSB after them, and fails if any of the
+       three is missing in a phase. ``DELAY_LINE_DROPS`` and every delayed
+       record must equal the model, and ``WINDOW_OVERFLOWS`` must stay at the
+       model's 0.
      - 5
    * - ``kgl_top_long_stall``
      - 16, 14, 128
@@ -527,7 +536,8 @@ Cover points
      - ``kgl_top_backlog``
    * - delayed queue full after 4,096 cycles of link stall
      - ``kgl_top_long_stall``
-   * - delay line full, bursts of every block inside one prompt window
+   * - delay line full, with its oldest copy one LSB before, at and one LSB
+       after a new single
      - ``kgl_top_coinc_loss``
    * - window overflow, two singles of one block within 2 x ``WINDOW``
      - ``kgl_top_window_overflow``
