@@ -44,6 +44,8 @@ module tb_kgl_rr_arb;
       seed = 1;
     end
     void'($urandom(seed));
+    // done starts from a random value until the benches clear it at time 0
+    @(posedge clk);
     wait (&done);
     $display("PASS tb_kgl_rr_arb");
     $finish;
