@@ -139,11 +139,11 @@ every sum wraps modulo 2^54. Sample counts alone compare the same way modulo
 2^48.
 
 The time base is a 48-bit count with a two-bit phase. The phase steps every
-cycle and the count steps when the phase goes from 3 to 0. After reset both are
-0. The timestamp ``TS(n)`` of a lane's sample instant ``n`` is the time base
-count in the cycle in which that lane's channel-0 sample is received. A fixed
-skew between lanes is therefore a fixed per-block offset, which the per-block
-coarse offset removes.
+cycle and the count steps when the phase goes from 3 to 0. Both are 0 in the
+first cycle after reset. The timestamp ``TS(n)`` of a lane's sample instant
+``n`` is the time base count in the cycle in which that lane's channel-0
+sample is received. A fixed skew between lanes is therefore a fixed per-block
+offset, which the per-block coarse offset removes.
 
 Sync
 ^^^^
@@ -159,8 +159,11 @@ empty.
 The scanner must drive ``sync`` in a fixed clock relation with the channel-0
 tags of the lanes. Block-to-block time offsets are then the same after every
 accepted sync. Before the first accepted sync after reset, the phase of the
-time base against the tags is arbitrary and a block's time can differ by one
-sample from a run after another reset.
+time base against the tags depends on the cycle in which reset ends, so a
+block's time can differ by one sample from a run after another reset. Every
+rule that depends on the phase (the start and deciding instant of a commit,
+drains by the time base, frame boundaries) holds with that phase exactly as
+after a sync.
 
 Lane input
 ----------
@@ -1213,10 +1216,14 @@ bit 8 from the cycle after the write until the apply of that block, drain
 included.
 
 A locked block takes the commit at instant ``n``, the first of its instants
-whose channel-3 sample is received in cycle ``S + 3`` or later (so in one of
-the cycles ``S + 3`` to ``S + 6``). The commit reaches the lane while it is at
-instant ``n - 5``, and the block state of that instant decides whether it is
-taken. In idle or busy it is taken, and otherwise it stays pending for the
+whose channel-3 sample is received in cycle ``S + 3`` or later. That sample
+comes in cycle ``S + 3 + p``, where ``p`` is the phase of the time base in the
+cycles that receive the lane's tag-0 samples, before the first accepted sync
+as after it. For example, a lane whose tag 0 arrives in phase 1 receives
+channel 3 in the step cycles, so the instant whose channel 3 comes in ``S``
+itself is not taken and ``n`` is the next one. The commit reaches the lane
+while it is at instant ``n - 5``, and the block state of that instant decides
+whether it is taken. In idle or busy it is taken, and otherwise it stays pending for the
 next start. When the lane locked again after instant ``n - 5``, the commit is
 not taken either and stays pending. An idle block then drains at instants ``n`` to ``n + 31``. A busy
 block finishes its hit under the old settings and drains at instants
