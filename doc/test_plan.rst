@@ -23,7 +23,9 @@ another test's. ``kgl_top_stream_log``, which records the output stream of
 two runs for comparison, is instantiated in every build as ``u_log``. A new
 test takes one line in ``tb_kgl_top.sv``, ```KGL_TOP_TEST(<name>)``, which
 includes the file and runs the task under ``+test=<name>``, and one line in
-``top.mk``. An unknown test name fails the run.
+``top.mk``. A line in ``top.mk`` can also run the task of another test under
+a name of its own and with other plusargs. An unknown test name fails the
+run.
 
 Bench
 -----
@@ -172,6 +174,23 @@ Tests
        losses, status and ``COMMIT`` are compared with the model, and the
        stream, the counters and the identity at the end.
      -
+   * - ``kgl_top_commit_phase``
+     - 16, 14, 128
+     - Commits to block 2 while it is locked and running, with Poisson
+       singles on the other blocks. Four rounds start from reset without a
+       sync, each releasing reset in the cycle that puts the lane's tag 0 in
+       another phase of the time base, and a fifth accepts a sync with the
+       lane skewed by 2 cycles against block 0. In each round 16 commits of
+       new hold-off and baseline settings are written one cycle later
+       against a placed pulse than the one before, so the write meets every
+       phase and the pulse falls before, at and after the first drain
+       instant. Each commit is followed by a ``BLK_STATUS`` read in
+       mid-drain and, once the block is idle again, reads of ``COMMIT``,
+       ``BLK_STATUS``, ``DRAIN_LOSS``, ``PILEUP`` and ``DEAD_TIME``, each
+       compared with the model. A second pulse after each apply checks the
+       new baseline. It fails in the rounds whose tag 0 is not in phase 0
+       (known issue).
+     -
    * - ``kgl_top_pairs``
      - 16, 14, 128
      - Back-to-back pairs between random blocks under all pairs, kill all (with
@@ -310,7 +329,13 @@ Tests
        block loses nothing. After the backlog drains, a second stall checks
        that the lowered reservation holds again. At the end the accounting
        identity, ``LOSS`` against its parts and no late single on every
-       block. It fails (known issue).
+       block.
+     -
+   * - ``kgl_top_overload_unsynced``
+     - 16, 14, 128
+     - ``kgl_top_overload`` without its sync (``+unsynced``), so the commit
+       of the changed block meets its lane in the phase that reset left. It
+       fails (known issue).
      -
    * - ``kgl_top_late``
      - 32, 16, 512

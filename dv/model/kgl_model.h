@@ -521,6 +521,7 @@ void kgl_dpi_lane(int id, int block, int valid, int tag, int sample);
 void kgl_dpi_cycle(int id, int sync);
 void kgl_dpi_finish(int id);
 long long kgl_dpi_count(int id);
+int kgl_dpi_phase(int id);
 int kgl_dpi_idle(int id);
 int kgl_dpi_state(int id, int block);
 int kgl_dpi_heff(int id, int block);

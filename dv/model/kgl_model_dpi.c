@@ -694,6 +694,13 @@ long long kgl_dpi_count(int id)
     return model == NULL ? 0 : (long long)kgl_model_count(model);
 }
 
+int kgl_dpi_phase(int id)
+{
+    struct kgl_model *model = model_of(id);
+
+    return model == NULL ? 0 : kgl_model_phase(model);
+}
+
 int kgl_dpi_idle(int id)
 {
     struct kgl_model *model = model_of(id);

@@ -33,12 +33,13 @@ TOP_TB_SOURCES := $(TOP_TB_COMMON)/kgl_top_tb_pkg.sv $(TOP_TB_COMMON)/kgl_top_be
 # Every test is a task in dv/top/tests/, included by dv/top/tb_kgl_top.sv,
 # which runs the one that +test names. Each configuration of NUM_BLOCKS,
 # SAMPLE_WIDTH and MERGE_DEPTH is one build, named top_<blocks>_<width>_<depth>.
-# $(1) test, $(2) the three parameters, $(3) seeds, $(4) plusargs
+# A test may run the task of another one, named by $(5), with other plusargs.
+# $(1) test, $(2) the three parameters, $(3) seeds, $(4) plusargs, $(5) task
 define top_test
 TOP_TESTS_ALL += $(1)
 SIM_$(1) := top_$(subst $(space),_,$(strip $(2)))
 SEEDS_$(1) := $(3)
-PLUSARGS_$(1) := +test=$(1) $(4)
+PLUSARGS_$(1) := +test=$(or $(5),$(1)) $(4)
 TOP_CONFIGS_BUILT += $(subst $(space),_,$(strip $(2)))
 endef
 empty :=
@@ -63,10 +64,12 @@ $(eval $(call top_test,kgl_top_counters,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_coinc_loss,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_long_stall,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_overload,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_overload_unsynced,16 14 128,1 2,+unsynced,kgl_top_overload))
 $(eval $(call top_test,kgl_top_late,32 16 512,1 2))
 $(eval $(call top_test,kgl_top_reset_stall,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_relock,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_window_overflow,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_commit_phase,16 14 128,1 2))
 
 # One build per configuration
 TOP_BUILDS := $(addprefix top_,$(sort $(TOP_CONFIGS_BUILT)))

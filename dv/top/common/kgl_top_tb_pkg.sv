@@ -95,6 +95,7 @@ package kgl_top_tb_pkg;
     input string text
   );
   import "DPI-C" function longint kgl_dpi_count(input int id);
+  import "DPI-C" function int kgl_dpi_phase(input int id);
   import "DPI-C" function int kgl_dpi_idle(input int id);
   import "DPI-C" function int kgl_dpi_state(
     input int id,

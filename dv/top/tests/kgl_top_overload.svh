@@ -152,6 +152,8 @@ task automatic kgl_top_overload_body();
   localparam int FLOOD_SINGLES = 40;
   localparam int APPLY_INSTANTS = 400;
 
+  bit unsynced;
+  string name;
   int seed;
   int value;
   int model_value;
@@ -174,8 +176,11 @@ task automatic kgl_top_overload_body();
       "no_time"
   };
 
+  // Without the sync, the time base phase against the tags is the one reset left
+  unsynced = $test$plusargs("unsynced");
+  name = unsynced ? "tb_kgl_top_overload_unsynced" : "tb_kgl_top_overload";
   if (NUM_BLOCKS != BLOCKS || MERGE_DEPTH != 128) begin
-    $display("FAIL tb_kgl_top_overload needs 16 blocks and merge depth 128");
+    $display("FAIL %s needs 16 blocks and merge depth 128", name);
     $fatal(1);
   end
   seed = test_seed();
@@ -196,7 +201,9 @@ task automatic kgl_top_overload_body();
   u_bench.run_sequence("blocks");
   u_bench.wait_cycles(SETTLE_CYCLES);
   u_bench.run_sequence("sync_value");
-  u_bench.pulse_sync();
+  if (!unsynced) begin
+    u_bench.pulse_sync();
+  end
   u_bench.link.set_profile(LINK_FULL);
   u_bench.run_sequence("run");
 
@@ -341,5 +348,5 @@ task automatic kgl_top_overload_body();
       u_bench.error($sformatf("block %0d: %0d late singles", b, u_bench.counter_of(b, "late_drop")));
     end
   end
-  u_bench.finish("tb_kgl_top_overload");
+  u_bench.finish(name);
 endtask
