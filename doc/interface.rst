@@ -1256,14 +1256,22 @@ is abandoned as a drain loss, as for any tag error.
 
 A relock inside a drain by the time base neither shortens nor lengthens it.
 The instants received after the relock are drain instants, and while the lane
-stays locked dead time counts them instead of the steps. A lock lost again
-inside the drain leaves the apply in the cycle of the 32nd step. At that loss
-the dead time of the drain is raised, where it is lower, to the number of its
-steps so far that had ``CTRL.RUN`` set in the cycle before them, and each
-later step counts as before. The
-apply clears the relocked lane like any other, and the clear meets the sample
-received in the apply cycle. When that sample is not a valid tag 0, the lane
-waits for the next one, and the first lock after the apply starts the settle.
+stays locked dead time counts them instead of the steps, each instant by its
+own run bit. A step counts only when the lane is unlocked at it in the sense
+given for ``S``, so a step in the relock cycle counts and later ones do not. A
+lock lost again inside the drain leaves the apply in the cycle of the 32nd
+step. At that loss the dead time of the drain is raised, where it is lower, to
+the number of its steps so far that had ``CTRL.RUN`` set in the cycle before
+them, and each later step counts as before. The apply clears the relocked lane
+like any other, and the clear meets the sample received in the apply cycle.
+When that sample is not a valid tag 0, the lane waits for the next one without
+a tag error, and the first lock after the apply starts the settle. An instant
+whose channel-3 sample is received in the apply cycle or later is cut by that
+clear. It is not a drain instant, so an arrival in it has no outcome and it
+counts no dead time. For example, a lane whose tag 0 comes one cycle after
+each step and that locks again one cycle after the first step of the drain
+counts that step and 30 drain instants as dead time while ``CTRL.RUN`` is set,
+because the apply cuts its 31st instant.
 
 A commit that disables a block drains and applies like any other. Drain is
 longer than the time a hit needs to leave the lane and the block builder, and

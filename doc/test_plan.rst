@@ -432,7 +432,7 @@ change, and the lane must show it in exactly that cycle.
        16-bit counter at the largest ``STUCK_LIMIT``, snapshots read back
        word by word with ``PRE`` = ``POST`` = 0 and with 4 and 12, and
        arrivals in the last drain instants and the first instant after the
-       apply.
+       apply. It fails at skews 1 to 3 (known issue).
    * - ``kgl_lane_relock_start``
      - 1
      - A commit written while the lane is unlocked, with the lane locking
@@ -442,7 +442,8 @@ change, and the lane must show it in exactly that cycle.
        step later and loses the lock again in drain instant 8, in every slot,
        back inside the drain or after the apply. A lock lost and regained in
        the 16 cycles before the start step, and a lock lost 6 cycles before
-       it while idle and while in settle.
+       it while idle and while in settle. It fails at skews 1 to 3 (known
+       issue).
 
 These directed cases cover the arrival rule, the hit flags and pile-up:
 

@@ -590,7 +590,7 @@ static void lane_instant(struct kgl_model *model, int b)
     else if (state == KGL_MODE_BASELINE && update)
         block->mode = KGL_MODE_IDLE;
     block->instant++;
-    if (state == KGL_MODE_DRAIN)
+    if (state == KGL_MODE_DRAIN && !block->drain_timed)
         drain_step(model, b);
 }
 
@@ -681,7 +681,6 @@ static void lose_lock(struct kgl_model *model, int b)
             block->counter[KGL_COUNT_DEAD_TIME] +=
                 (uint32_t)(block->drain_run_steps - block->drain_dead);
         block->drain_dead = block->drain_run_steps;
-        block->drain_count = block->drain_steps;
     } else if (block->mode == KGL_MODE_DRAIN) {
         /* A drain by instants keeps its apply in cycle t0(D) + 126. This sample
          * was due in slot expected_tag of instant D + drain_count. */
@@ -738,21 +737,34 @@ void kgl_lane_cycle(struct kgl_model *model, int b)
         block->start_delay--;
 }
 
-/* Time base step of a block. Only a drain by the time base counts it while
- * the lane is locked. A sync accepted in phase 0, 1 or 2 also comes here but
- * is no step. */
+/* Time base step of a block. A drain by the time base ends at its 32nd step
+ * even when the lane locked again, and the apply meets the sample of the next
+ * cycle. A sync accepted in phase 0, 1 or 2 also comes here but is no step. */
 void kgl_lane_tick(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
+    int locked;
 
     if (block->mode != KGL_MODE_DRAIN || block->phase_seen != 3 || block->drain_hold > 0)
         return;
+    locked = block->active.enable && block->locked;
     if (block->drain_timed) {
         block->drain_steps++;
         if (model->global.run)
             block->drain_run_steps++;
+
+        /* a relocked lane counts its drain instants instead, and drops the one in progress */
+        if (!locked && model->global.run) {
+            block->counter[KGL_COUNT_DEAD_TIME]++;
+            block->drain_dead++;
+        }
+        if (block->drain_steps >= KGL_MODEL_DRAIN_INSTANTS) {
+            block->locked = 0;
+            kgl_lane_apply(model, b);
+        }
+        return;
     }
-    if (block->active.enable && block->locked)
+    if (locked)
         return;
 
     /* only steps up to t0(D) + 124 count in a drain by instants that lost its lock */

@@ -487,7 +487,6 @@ package kgl_lane_tb_pkg;
     bit sync_step;
     int phase;
     int last_step_cycle;
-    int step_cycle;
     longint previous_count;
     int model_address[$];
     int model_data[$];
@@ -779,7 +778,6 @@ package kgl_lane_tb_pkg;
       if (time_step) begin
         phase = 0;
         last_step_cycle = stimulus_cycle - 1;
-        step_cycle = cycle;
       end else begin
         phase = (phase + 1) % INSTANT_CYCLES;
       end
@@ -867,7 +865,8 @@ package kgl_lane_tb_pkg;
     function void note_model();
       int hits = kgl_dpi_hit_count(model, LANE);
       int state = kgl_dpi_state(model, LANE);
-      int last_step;
+      bit locked_before = model_locked;
+      bit cleared = 1'b0;
       while (model_hits_seen < hits) begin
         model_hit_cycle.push_back(cycle);
         model_hits_seen++;
@@ -876,25 +875,28 @@ package kgl_lane_tb_pkg;
       follow_model_lock(state);
       if (state != previous_model_state) begin
         if (!model_locked) add_model_run(state, unlocked_show_cycle(state), 1'b0);
-        if (state == int'(BLOCK_DRAIN)) timed_drain = !model_locked;
+
+        // a lane that locks on the tag 0 of the start step drains by the time base
+        if (state == int'(BLOCK_DRAIN)) timed_drain = !(locked_before && model_locked);
         if (previous_model_state == int'(BLOCK_DRAIN)) begin
           model_applies.push_back(cycle);
           drain_clear_cycle = -1;
 
           // A lane that locked again inside a drain by the time base is cleared
-          // at the last step, so it is unlocked until the next tag 0
+          // at the last step, which meets the next sample, so it is unlocked
+          // until a tag 0 from that cycle on
           if (timed_drain && model_locked) begin
-            last_step = cycle + 1 - cycle_offset(cycle + 1 - step_cycle);
-            if (last_step != cycle + 1) begin
-              add_model_run(int'(BLOCK_UNLOCKED), last_step + SHOW_LOCK_LOSS, 1'b0);
-            end
+            model_locked = 1'b0;
+            cleared = 1'b1;
+            add_model_run(int'(BLOCK_UNLOCKED), cycle + 1 + SHOW_LOCK_LOSS, 1'b0);
           end
           timed_drain = 1'b0;
         end
 
         // Valid is held low for a while after the model unlocks, so both sides lock
-        // on the same tag-0 sample. The lock without a gap has a case of its own.
-        if (lock_gap && state == int'(BLOCK_UNLOCKED)) begin
+        // on the same tag-0 sample. The lock without a gap has a case of its own,
+        // and a lane cleared by the apply goes on with its own tags.
+        if (lock_gap && state == int'(BLOCK_UNLOCKED) && !cleared) begin
           quiet_until = stimulus_cycle + LOCK_GAP_CYCLES;
         end
         if (verbose) begin
@@ -921,7 +923,12 @@ package kgl_lane_tb_pkg;
           model_locked = 1'b0;
         end else begin
           model_expected_tag = (stimulus_tag + 1) % CHANNELS;
-          if (stimulus_tag == CHANNELS - 1) model_instant_state(state);
+          // the last step of a drain by the time base can come right after this
+          // instant and leave the model unlocked
+          if (stimulus_tag == CHANNELS - 1) begin
+            model_instant_state((timed_drain && state == int'(BLOCK_UNLOCKED)) ?
+                                    int'(BLOCK_DRAIN) : state);
+          end
         end
       end else if (model_enabled && stimulus_valid != 0 && stimulus_tag == 0) begin
         // A lock on the sample that met the apply leaves the lane never unlocked
