@@ -444,6 +444,35 @@ change, and the lane must show it in exactly that cycle.
        the 16 cycles before the start step, and a lock lost 6 cycles before
        it while idle and while in settle. It fails at skews 1 to 3 (known
        issue).
+   * - ``kgl_lane_relock_run``
+     - 1
+     - A lane unlocked at the start step that locks again one step later and
+       stays locked to the apply, or loses the lock again 8 instants after
+       the relock, while the run bit is clear for 4 to 7 cycles from each
+       slot of a relocked drain instant, at lane skews 0 to 3. A pulse
+       arrives in the first drain instant whose channel 3 sees the run bit
+       clear, or in the one before. The dead time of every drain is worked
+       out in the bench from the Reconfiguration rule and must equal the
+       model's, and the lane's dead time of every round must equal the
+       model's. It fails at skews 1 to 3 (known issue).
+   * - ``kgl_lane_relock_apply``
+     - 1
+     - A lane unlocked at the start step that locks again one step later, or
+       on the last tag 0 before the apply, and stays locked, at lane skews 0
+       to 3. With the lane's tag 0 off the step cycles the apply cuts an
+       instant. A pulse arrives in the instant that holds the apply cycle or
+       in the one before, and in one round valid is low from the apply cycle
+       for an instant, which must count no tag error. The drain losses and
+       the dead time of every round are checked as above. It fails (known
+       issue).
+   * - ``kgl_lane_second_commit``
+     - 1
+     - A commit to an idle block and a second one written 8 instants into
+       its drain, with the shadow changed after the first apply, at lane
+       skews 0 to 3. The second commit must be taken at the first instant
+       ``n`` whose instant ``n - 5`` is idle, found from the settle length,
+       with a pulse arriving at ``n - 1`` (a hit under the first settings,
+       then the drain), at ``n`` (a drain loss) or none.
 
 These directed cases cover the arrival rule, the hit flags and pile-up:
 

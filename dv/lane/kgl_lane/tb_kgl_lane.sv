@@ -64,6 +64,19 @@ module tb_kgl_lane #(
   localparam int APPLY_PULSES = 4;
   localparam int APPLY_PULSE_INSTANTS[APPLY_PULSES] = '{28, 30, 31, 32};
 
+  // Relocked drains by the time base and a second pending commit. A directed
+  // pulse placed at instant k arrives at k + 1.
+  localparam int ARRIVAL_LAG = 1;
+  localparam int RUN_CLEAR_INSTANT = 4;
+  localparam int RUN_CLEAR_SHORTEST = 4;
+  localparam int APPLY_ROUNDS = 4;
+  localparam int APPLY_PULSE_BEFORE = 1;
+  localparam int APPLY_LATE_RELOCK = 2;
+  localparam int APPLY_INVALID = 3;
+  localparam int SECOND_COMMIT_INSTANT = 8;
+  localparam int SECOND_ARRIVALS = 3;
+  localparam int SECOND_ARRIVAL_AT[SECOND_ARRIVALS] = '{4, 5, -1};
+
   // Relock cycles around the start step, and the lock edges of the start rule
   localparam int START_EDGES = 7;
   localparam int START_EDGE_OFFSETS[START_EDGES] = '{-4, -2, -1, 0, 1, 2, 4};
@@ -1026,6 +1039,238 @@ module tb_kgl_lane #(
     env.expect_model("a drain loss for every pulse", int'(losses >= APPLY_PULSES), 1);
   endtask
 
+  // Dead time by the specification of a drain by the time base that starts at
+  // step cycle start and locks again in cycle relock: every step up to the
+  // relock, then every drain instant whose channel 3 comes before the apply,
+  // each while the run bit is set (in the cycle before the step, or in the
+  // channel-3 cycle). The run bit is clear from cycle clear_first to
+  // clear_last. A lock lost again in cycle loss raises the count to the steps
+  // so far, and the steps after it count as well.
+  function automatic bit run_set(int at, int clear_first, int clear_last);
+    return at < clear_first || at > clear_last;
+  endfunction
+
+  function automatic int relocked_dead(int start, int relock, int loss, int clear_first,
+                                       int clear_last);
+    int apply = start + DRAIN_INSTANTS * INSTANT_CYCLES;
+    int instants_end = (loss >= 0) ? loss : apply;
+    int dead = 0;
+    int steps = 0;
+    int later = 0;
+    for (int step = start + INSTANT_CYCLES; step <= relock; step += INSTANT_CYCLES) begin
+      dead += int'(run_set(step - 1, clear_first, clear_last));
+    end
+    for (int last = relock + CHANNELS - 1; last < instants_end; last += INSTANT_CYCLES) begin
+      dead += int'(run_set(last, clear_first, clear_last));
+    end
+    if (loss < 0) return dead;
+    for (int step = start + INSTANT_CYCLES; step <= apply; step += INSTANT_CYCLES) begin
+      if (step <= loss) steps += int'(run_set(step - 1, clear_first, clear_last));
+      else later += int'(run_set(step - 1, clear_first, clear_last));
+    end
+    return ((steps > dead) ? steps : dead) + later;
+  endfunction
+
+  // Lets the model reach the apply of the drain under way and checks the dead
+  // time the drain added since dead_before
+  task automatic expect_drain_dead(string label, int dead_before, int expected);
+    env.wait_apply();
+    env.expect_model(label, env.model_count(COUNT_DEAD_TIME) - dead_before, expected);
+  endtask
+
+  // Dead time of one round on both sides, once the lane's last strobes are in
+  task automatic compare_round_dead(string label, int lane_before, int model_before);
+    int lane_dead;
+    int model_dead;
+    env.run_instants(PAIR_RESOLUTION);
+    lane_dead  = env.lane_count[COUNT_DEAD_TIME] - lane_before;
+    model_dead = env.model_count(COUNT_DEAD_TIME) - model_before;
+    if (lane_dead != model_dead) begin
+      env.error($sformatf("%s: dead time %0d on the lane, %0d in the model", label, lane_dead,
+                          model_dead));
+    end
+  endtask
+
+  // A lane unlocked at the start step locks again one step later and stays
+  // locked to the apply, or loses the lock again 8 instants after the relock
+  // and comes back after the apply. Inside the relocked stretch the run bit is
+  // clear for 4 to 7 cycles from each slot of an instant. A pulse arrives at
+  // the first drain instant whose channel 3 sees the run bit clear, or at the
+  // instant before, which is the only one of the two with an outcome.
+
+  task automatic case_relock_run(int skew);
+    lane_settings settings[2];
+    int start;
+    int relock;
+    int clear_first;
+    int clear_last;
+    int fault;
+    int back;
+    int dead;
+    int target;
+    int lane_dead;
+    string label;
+    int losses = 0;
+    int round = 0;
+    begin_skew_case("relock_run", skew, settings);
+    env.set_origin();
+    for (int lost = 0; lost < 2; lost++) begin
+      for (int length = RUN_CLEAR_SHORTEST; length < RUN_CLEAR_SHORTEST + INSTANT_CYCLES;
+           length++) begin
+        for (int slot = 0; slot < CHANNELS; slot++) begin
+          round++;
+          unlock_before_start(start);
+          relock = env.deciding_cycle(start + INSTANT_CYCLES);
+          env.quiet_until = relock;
+          clear_first = relock + RUN_CLEAR_INSTANT * INSTANT_CYCLES + slot;
+          clear_last = clear_first + length - 1;
+
+          // channel 0 of the first instant whose channel 3 comes with the run bit clear
+          target = env.deciding_cycle(clear_first - (CHANNELS - 1));
+          if (round % 2 == 0) begin
+            target -= INSTANT_CYCLES;
+            losses++;
+          end
+          env.pulse((target - skew) / INSTANT_CYCLES - ARRIVAL_LAG - env.origin, SMALL, 0.5, 0.5);
+          fault = -1;
+          if (lost != 0) begin
+            fault = relock + LOSS_INSTANTS * INSTANT_CYCLES + slot;
+            back  = start + (DRAIN_INSTANTS + 2) * INSTANT_CYCLES;
+            env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'(slot % 2),
+                                     quiet_cycles: back - fault - 1});
+          end
+
+          dead = env.model_count(COUNT_DEAD_TIME);
+          lane_dead = env.lane_count[COUNT_DEAD_TIME];
+          env.commit(settings[round%2]);
+          while (env.stimulus_cycle < clear_first - 1) env.step();
+          env.request_run(1'b0);
+          while (env.stimulus_cycle < clear_last) env.step();
+          env.request_run(1'b1);
+          label = $sformatf("drain dead time of round %0d (run clear for %0d cycles from slot %0d)",
+                            round, length, slot);
+          if (lost != 0) label = {label, " with the lock lost again"};
+          expect_drain_dead(label, dead, relocked_dead(start, relock, fault, clear_first, clear_last
+                            ));
+          env.wait_idle();
+          compare_round_dead(label, lane_dead, dead);
+        end
+      end
+    end
+    end_skew_case(round + round / 2);
+    env.expect_model("drain losses", env.model_count(COUNT_DRAIN_LOSS), losses);
+  endtask
+
+  // A lane unlocked at the start step locks again one step later, or on the
+  // last tag 0 before the apply, and stays locked, at every lane skew. Unless
+  // the lane's tag 0 falls on the step cycles, the apply cuts an instant,
+  // which has no outcome and no dead time. A pulse arrives in the instant that
+  // holds the apply cycle, or in the one before, and in one round valid is low
+  // from the apply cycle for an instant, which the cleared lane does not count
+  // as a tag error. The rise of every pulse reaches the first instant after
+  // the clear, which gives one more drain loss in settle.
+
+  task automatic case_relock_apply(int skew);
+    lane_settings settings[2];
+    int start;
+    int apply;
+    int relock;
+    int target;
+    int dead;
+    int lane_dead;
+    int losses;
+    bit late;
+    bit earlier;
+    string label;
+    int round = 0;
+    begin_skew_case("relock_apply", skew, settings);
+    env.set_origin();
+    for (int kind = 0; kind < APPLY_ROUNDS; kind++) begin
+      round++;
+      late = kind == APPLY_LATE_RELOCK;
+      earlier = kind == APPLY_PULSE_BEFORE;
+      unlock_before_start(start);
+      apply = start + DRAIN_INSTANTS * INSTANT_CYCLES;
+      relock = env.deciding_cycle(late ? apply - INSTANT_CYCLES : start + INSTANT_CYCLES);
+      env.quiet_until = relock;
+      target = env.deciding_cycle(apply - (INSTANT_CYCLES - 1)) - (earlier ? INSTANT_CYCLES : 0);
+      env.pulse((target - skew) / INSTANT_CYCLES - ARRIVAL_LAG - env.origin, SMALL, 0.5, 0.5);
+      if (kind == APPLY_INVALID) begin
+        env.tag_faults.push_back('{cycle: apply, wrong_tag: 1'b0, quiet_cycles: INSTANT_CYCLES - 1});
+      end
+
+      dead = env.model_count(COUNT_DEAD_TIME);
+      lane_dead = env.lane_count[COUNT_DEAD_TIME];
+      losses = env.model_count(COUNT_DRAIN_LOSS);
+      env.commit(settings[round%2]);
+      label = $sformatf("drain dead time of round %0d (relock in cycle %0d of the drain)", round,
+                        relock - start);
+      expect_drain_dead(label, dead, relocked_dead(start, relock, -1, -1, -1));
+      env.wait_idle();
+      compare_round_dead(label, lane_dead, dead);
+      label = $sformatf("drain losses of round %0d (pulse %0d instants before the apply)", round,
+                        int'(earlier));
+      env.expect_model(label, env.model_count(COUNT_DRAIN_LOSS) - losses, 1 + int'(earlier));
+    end
+    end_skew_case(round);
+  endtask
+
+  // A commit to an idle block, and a second one written 8 instants into its
+  // drain, with the shadow changed after the first apply. The second commit
+  // is refused in drain and settle and taken at the first start that finds
+  // the block idle, which decides at instant I + 5, I being the first idle
+  // instant. A pulse arriving at I + 4 opens a hit that finishes under the
+  // first settings before the drain, one at I + 5 is a drain loss, and with no
+  // pulse the block drains from I + 5.
+
+  task automatic case_second_commit(int skew);
+    lane_settings settings[2];
+    lane_settings first;
+    int drain;
+    int idle;
+    int arrival;
+    int decided;
+    int expected;
+    int hits;
+    int losses;
+    int round = 0;
+    begin_skew_case("second_commit", skew, settings);
+    env.set_origin();
+    for (int index = 0; index < SECOND_ARRIVALS; index++) begin
+      for (int order = 0; order < 2; order++) begin
+        round++;
+        arrival = SECOND_ARRIVAL_AT[index];
+        first = settings[order];
+        env.run_instants(PAIR_RESOLUTION);
+        hits = env.model_hits_total;
+        losses = env.model_count(COUNT_DRAIN_LOSS);
+        env.commit(first);
+        drain = (env.decide_cycle() - skew) / INSTANT_CYCLES;
+        idle = drain + DRAIN_INSTANTS + first.settle();
+        if (arrival >= 0) begin
+          env.pulse(idle + arrival - ARRIVAL_LAG - env.origin, SMALL, 0.5, 0.5);
+        end
+
+        env.run_until(drain + SECOND_COMMIT_INSTANT);
+        env.request_commit();
+        env.step();
+        env.wait_apply();
+        env.write_shadow(settings[1-order]);
+        env.wait_drain(decided);
+        expected = (arrival == SECOND_ARRIVAL_AT[0]) ? idle + arrival + first.heff() : idle + 5;
+        env.expect_model($sformatf("first drain instant of the second commit in round %0d", round),
+                         (decided - skew) / INSTANT_CYCLES, expected);
+        env.wait_idle();
+        env.expect_model($sformatf("hits of round %0d", round), env.model_hits_total - hits,
+                         int'(arrival == SECOND_ARRIVAL_AT[0]));
+        env.expect_model($sformatf("drain losses of round %0d", round),
+                         env.model_count(COUNT_DRAIN_LOSS) - losses,
+                         int'(arrival == SECOND_ARRIVAL_AT[1]));
+      end
+    end
+    end_skew_case(0);
+  endtask
+
   // Every arrival has one outcome, so without rejection this sum counts arrivals
   function automatic int model_outcomes();
     return env.model_hits_total + env.model_count(COUNT_PILEUP) +
@@ -1398,6 +1643,9 @@ module tb_kgl_lane #(
           case_start_lock_loss(skew);
         end
       end
+      "relock_run": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_run(skew);
+      "relock_apply": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_apply(skew);
+      "second_commit": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_second_commit(skew);
       "edges": begin
         for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_timed_drain(skew);
         case_abandon_leaving();
