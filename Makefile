@@ -117,7 +117,7 @@ SEEDS ?= 1 2 3
 
 # Failing tests kept in the suite, by top module name (see the README)
 KNOWN_FAILS ?= tb_kgl_lane_relock_start tb_kgl_lane_edges tb_kgl_lane_relock_run \
-  tb_kgl_lane_relock_apply
+  tb_kgl_lane_relock_apply tb_kgl_top_relock_drain
 TEST_TIMEOUT ?= 1200
 
 $(foreach test,$(UNIT_TESTS),$(eval TEST_DIR_$(notdir $(test)) := $(test)))

@@ -172,6 +172,24 @@ Tests
        losses, status and ``COMMIT`` are compared with the model, and the
        stream, the counters and the identity at the end.
      -
+   * - ``kgl_top_relock_drain``
+     - 16, 14, 128
+     - Frames every 64 instants and pair bursts on blocks 8 to 15 only, so
+       singles of other blocks are in flight at every start and no pulse of
+       theirs meets a clear run bit. Block 6 has its tag 0 one cycle (seed 1)
+       or three cycles (seed 2) after each step. In four rounds its lane is
+       held invalid over the start boundary and locks again on its first tag
+       0 after the next step, with a step pulse on the instant that the
+       apply cuts or on the one before, or with the run bit clear for two
+       instants of the relocked drain and the lock kept or lost again. In two
+       more rounds a second commit is written inside the drain by instants
+       of a first one, with a pulse on the deciding instant of the boundary
+       that takes it or on the instant before. The drain losses of each
+       round are checked against the specification in the model, and the
+       block's dead time, tag errors, drain losses, status and ``COMMIT``
+       against the model, then the stream, the counters and the identity of
+       the other blocks. It fails (known issue).
+     -
    * - ``kgl_top_pairs``
      - 16, 14, 128
      - Back-to-back pairs between random blocks under all pairs, kill all (with

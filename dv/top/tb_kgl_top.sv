@@ -70,6 +70,7 @@ module tb_kgl_top #(
   `KGL_TOP_TEST(kgl_top_late)
   `KGL_TOP_TEST(kgl_top_reset_stall)
   `KGL_TOP_TEST(kgl_top_relock)
+  `KGL_TOP_TEST(kgl_top_relock_drain)
   `KGL_TOP_TEST(kgl_top_window_overflow)
 
   // Every test starts at time 0, so none has started by now when the name is unknown

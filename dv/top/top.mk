@@ -66,6 +66,7 @@ $(eval $(call top_test,kgl_top_overload,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_late,32 16 512,1 2))
 $(eval $(call top_test,kgl_top_reset_stall,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_relock,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_relock_drain,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_window_overflow,16 14 128,1 2))
 
 # One build per configuration

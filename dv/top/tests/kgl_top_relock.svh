@@ -63,6 +63,48 @@ if (1) begin : kgl_top_relock
     count = kgl_dpi_count(u_bench.model);
   endtask
 
+  // Drain, apply and settle in the model, then in the chip, so every round
+  // starts from a quiet block whatever the chip did in the last one. Then the
+  // block's counters and status against the model. kgl_top_relock_drain
+  // finishes its rounds here too.
+  task automatic finish_round(int round);
+    commit_address = kgl_seq_global_address("commit");
+    status_address = kgl_seq_counter_address(RELOCKED, "status");
+    stable = 0;
+    last_dead = -1;
+    while (stable < QUIET_INSTANTS) begin
+      u_bench.run_instants(1);
+      void'(kgl_dpi_apb_read(u_bench.model, commit_address, pending));
+      dead_after = kgl_dpi_counter(u_bench.model, RELOCKED, DEAD_TIME_OFFSET);
+      if (kgl_dpi_state(u_bench.model, RELOCKED) == STATE_IDLE && pending[RELOCKED] == 1'b0 &&
+          dead_after == last_dead) begin
+        stable++;
+      end else begin
+        stable = 0;
+      end
+      last_dead = dead_after;
+    end
+    polls = 0;
+    do begin
+      u_bench.apb_access(ACCESS_READ, commit_address, 0, 0, rtl_error, pending, model_error,
+                         model_data);
+      u_bench.apb_access(ACCESS_READ, status_address, 0, 0, rtl_error, status, model_error,
+                         model_data);
+      u_bench.run_instants(QUIET_INSTANTS);
+      polls++;
+    end while ((pending[RELOCKED] || status[2:0] != STATE_IDLE[2:0]) && polls < POLL_LIMIT);
+    if (polls == POLL_LIMIT) begin
+      u_bench.error($sformatf("round %0d: block %0d still busy with the commit, BLK_STATUS %03h",
+                              round, RELOCKED, status));
+    end
+
+    u_bench.read_register(kgl_seq_counter_address(RELOCKED, "dead_time"), value);
+    u_bench.read_register(kgl_seq_counter_address(RELOCKED, "tag_errors"), tag_errors);
+    u_bench.read_register(kgl_seq_counter_address(RELOCKED, "drain_loss"), drain_losses);
+    u_bench.read_register(status_address, status);
+    u_bench.read_register(commit_address, pending);
+  endtask
+
   task automatic run();
     seed = test_seed();
     u_bench.setup(seed, CYCLE_LIMIT);
@@ -138,42 +180,7 @@ if (1) begin : kgl_top_relock
       u_bench.check_access(ACCESS_WRITE, commit_address, 1 << RELOCKED, 0, 0, rtl_error, rtl_data,
                            model_error, model_data);
 
-      // Drain, apply and settle in the model, then in the chip, so every round
-      // starts from a quiet block whatever the chip did in the last one
-      stable = 0;
-      last_dead = -1;
-      while (stable < QUIET_INSTANTS) begin
-        u_bench.run_instants(1);
-        void'(kgl_dpi_apb_read(u_bench.model, commit_address, pending));
-        dead_after = kgl_dpi_counter(u_bench.model, RELOCKED, DEAD_TIME_OFFSET);
-        if (kgl_dpi_state(u_bench.model, RELOCKED) == STATE_IDLE && pending[RELOCKED] == 1'b0 &&
-            dead_after == last_dead) begin
-          stable++;
-        end else begin
-          stable = 0;
-        end
-        last_dead = dead_after;
-      end
-      polls = 0;
-      do begin
-        u_bench.apb_access(ACCESS_READ, commit_address, 0, 0, rtl_error, pending, model_error,
-                           model_data);
-        u_bench.apb_access(ACCESS_READ, status_address, 0, 0, rtl_error, status, model_error,
-                           model_data);
-        u_bench.run_instants(QUIET_INSTANTS);
-        polls++;
-      end while ((pending[RELOCKED] || status[2:0] != STATE_IDLE[2:0]) && polls < POLL_LIMIT);
-      if (polls == POLL_LIMIT) begin
-        u_bench.error($sformatf("round %0d: block %0d still busy with the commit, BLK_STATUS %03h",
-                                round, RELOCKED, status));
-      end
-
-      // Counters and status against the model
-      u_bench.read_register(kgl_seq_counter_address(RELOCKED, "dead_time"), value);
-      u_bench.read_register(kgl_seq_counter_address(RELOCKED, "tag_errors"), tag_errors);
-      u_bench.read_register(kgl_seq_counter_address(RELOCKED, "drain_loss"), drain_losses);
-      u_bench.read_register(status_address, status);
-      u_bench.read_register(commit_address, pending);
+      finish_round(round);
       $display("round %0d: relock %0d instants from the start step at count %0d, dead time %0d (model %0d), tag errors %0d, drain losses %0d",
                round, RELOCK_OFFSET[round], start_count, value, dead_after, tag_errors,
                drain_losses);
