@@ -191,6 +191,24 @@ Tests
        new baseline. It fails in the rounds whose tag 0 is not in phase 0
        (known issue).
      -
+   * - ``kgl_top_relock_drain``
+     - 16, 14, 128
+     - Frames every 64 instants and pair bursts on blocks 8 to 15 only, so
+       singles of other blocks are in flight at every start and no pulse of
+       theirs meets a clear run bit. Block 6 has its tag 0 one cycle (seed 1)
+       or three cycles (seed 2) after each step. In four rounds its lane is
+       held invalid over the start boundary and locks again on its first tag
+       0 after the next step, with a step pulse on the instant that the
+       apply cuts or on the one before, or with the run bit clear for two
+       instants of the relocked drain and the lock kept or lost again. In two
+       more rounds a second commit is written inside the drain by instants
+       of a first one, with a pulse on the deciding instant of the boundary
+       that takes it or on the instant before. The drain losses of each
+       round are checked against the specification in the model, and the
+       block's dead time, tag errors, drain losses, status and ``COMMIT``
+       against the model, then the stream, the counters and the identity of
+       the other blocks. It fails (known issue).
+     -
    * - ``kgl_top_pairs``
      - 16, 14, 128
      - Back-to-back pairs between random blocks under all pairs, kill all (with
@@ -466,7 +484,7 @@ change, and the lane must show it in exactly that cycle.
        16-bit counter at the largest ``STUCK_LIMIT``, snapshots read back
        word by word with ``PRE`` = ``POST`` = 0 and with 4 and 12, and
        arrivals in the last drain instants and the first instant after the
-       apply.
+       apply. It fails at skews 1 to 3 (known issue).
    * - ``kgl_lane_relock_start``
      - 1
      - A commit written while the lane is unlocked, with the lane locking
@@ -476,7 +494,37 @@ change, and the lane must show it in exactly that cycle.
        step later and loses the lock again in drain instant 8, in every slot,
        back inside the drain or after the apply. A lock lost and regained in
        the 16 cycles before the start step, and a lock lost 6 cycles before
-       it while idle and while in settle.
+       it while idle and while in settle. It fails at skews 1 to 3 (known
+       issue).
+   * - ``kgl_lane_relock_run``
+     - 1
+     - A lane unlocked at the start step that locks again one step later and
+       stays locked to the apply, or loses the lock again 8 instants after
+       the relock, while the run bit is clear for 4 to 7 cycles from each
+       slot of a relocked drain instant, at lane skews 0 to 3. A pulse
+       arrives in the first drain instant whose channel 3 sees the run bit
+       clear, or in the one before. The dead time of every drain is worked
+       out in the bench from the Reconfiguration rule and must equal the
+       model's, and the lane's dead time of every round must equal the
+       model's. It fails at skews 1 to 3 (known issue).
+   * - ``kgl_lane_relock_apply``
+     - 1
+     - A lane unlocked at the start step that locks again one step later, or
+       on the last tag 0 before the apply, and stays locked, at lane skews 0
+       to 3. With the lane's tag 0 off the step cycles the apply cuts an
+       instant. A pulse arrives in the instant that holds the apply cycle or
+       in the one before, and in one round valid is low from the apply cycle
+       for an instant, which must count no tag error. The drain losses and
+       the dead time of every round are checked as above. It fails (known
+       issue).
+   * - ``kgl_lane_second_commit``
+     - 1
+     - A commit to an idle block and a second one written 8 instants into
+       its drain, with the shadow changed after the first apply, at lane
+       skews 0 to 3. The second commit must be taken at the first instant
+       ``n`` whose instant ``n - 5`` is idle, found from the settle length,
+       with a pulse arriving at ``n - 1`` (a hit under the first settings,
+       then the drain), at ``n`` (a drain loss) or none.
 
 These directed cases cover the arrival rule, the hit flags and pile-up:
 

@@ -68,6 +68,7 @@ $(eval $(call top_test,kgl_top_overload_unsynced,16 14 128,1 2,+unsynced,kgl_top
 $(eval $(call top_test,kgl_top_late,32 16 512,1 2))
 $(eval $(call top_test,kgl_top_reset_stall,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_relock,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_relock_drain,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_window_overflow,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_commit_phase,16 14 128,1 2))
 
