@@ -1,4 +1,4 @@
-// A block committed while its singles wait in the buffer behind a held merge, the others unchanged; pairs across the time base wrap
+// A block committed while its singles wait in the buffer during a link stall, and pairs across the time base wrap
 if (1) begin : kgl_top_reconfig
   localparam int BLOCKS = NUM_BLOCKS;
   localparam int CHANGED = 5;
@@ -23,25 +23,28 @@ if (1) begin : kgl_top_reconfig
 
   // Hold, in traffic instants
   // The two fill bursts give more prompt records than the queue holds, so
-  // with the link stalled the coincidence unit stops and holds the merge.
-  // The merge keeps one single of a block outside the buffer, so block 5
-  // gets four pulses and the later ones wait in the buffer through the
-  // commit and the apply. They are 32 instants apart, beyond the hold-off
-  // of 24 and the protection interval of 18, or they would pile up. The
-  // first comes after the hit that a random pair opens on block 5 at 3242
-  // with seed 1.
+  // with the link stalled the coincidence unit stops, and it holds the merge
+  // once its window ring is full. When that happens depends on the other
+  // blocks' traffic. Block 5 gets four pulses 32 instants apart, beyond the
+  // hold-off of 24 and the protection interval of 18, from an instant drawn
+  // from the seed. At the earliest, the last three are still younger than
+  // the merge horizon at the apply, about 40 instants after the commit, so
+  // they wait in the buffer whatever the merge does. At the latest, the last
+  // hit ends before the commit.
   localparam int FILL_INSTANT = 3000;
   localparam int FILL_PAIRS = 13;
   localparam int FILL_FIRST_BLOCK = 6;
   localparam int FILL_SPACING = 8;
   localparam int STALL_INSTANT = FILL_INSTANT + 150;
-  localparam int HELD_INSTANT = FILL_INSTANT + 270;
   localparam int HELD_PULSES = 4;
   localparam int HELD_SPACING = 32;
   localparam int COMMIT_INSTANT = FILL_INSTANT + 560;
   localparam int RESUME_INSTANT = FILL_INSTANT + 680;
+  localparam int HELD_EARLIEST = COMMIT_INSTANT - 232;
+  localparam int HELD_LATEST = COMMIT_INSTANT - 136;
 
   int seed;
+  int held_instant;
   int differences;
   int commit_address;
   longint commit_instant[RUNS];
@@ -80,7 +83,7 @@ if (1) begin : kgl_top_reconfig
     for (int pulse = 0; pulse < HELD_PULSES; pulse++) begin
       options = {
         options,
-        $sformatf(";pair_burst=%0d:1:0.5:%0d", HELD_INSTANT + pulse * HELD_SPACING, CHANGED - 1)
+        $sformatf(";pair_burst=%0d:1:0.5:%0d", held_instant + pulse * HELD_SPACING, CHANGED - 1)
       };
     end
     return options;
@@ -114,6 +117,8 @@ if (1) begin : kgl_top_reconfig
 
   task automatic run();
     seed = test_seed();
+    held_instant = HELD_EARLIEST + int'($urandom_range(HELD_LATEST - HELD_EARLIEST));
+    $display("block %0d pulses from traffic instant %0d", CHANGED, held_instant);
     u_log.excluded_blocks = 1 << CHANGED;
     u_bench.setup(seed, CYCLE_LIMIT);
     commit_address = kgl_seq_global_address("commit");
@@ -139,18 +144,25 @@ if (1) begin : kgl_top_reconfig
 
       // Link stalled from before the fill bursts reach the horizon
       wait_traffic(STALL_INSTANT);
-      held_before = kgl_dpi_counter(u_bench.model, CHANGED, ACCEPTED_OFFSET);
       delivered_before = u_bench.singles_delivered[CHANGED];
       u_bench.link.stall_period = STALL_FOREVER;
       u_bench.link.stall_length = STALL_FOREVER + 1;
       u_bench.link.set_profile(LINK_STALL);
 
-      // Block 5's singles are in the chip, and the commit lands behind the hold
+      // Block 5's singles are in the chip when the commit is written
+      wait_traffic(held_instant);
+      held_before = kgl_dpi_counter(u_bench.model, CHANGED, ACCEPTED_OFFSET);
       wait_traffic(COMMIT_INSTANT);
       held_singles = kgl_dpi_counter(u_bench.model, CHANGED, ACCEPTED_OFFSET) - held_before;
-      if (held_singles < HELD_PULSES) begin
-        u_bench.error($sformatf("%0d singles of block %0d accepted during the stall, %0d expected",
-                                held_singles, CHANGED, HELD_PULSES));
+
+      // A random pulse of block 5 can pile up with one of the four. A hit
+      // counted here opened at most 26 instants before the first pulse, and
+      // hits are at least 24 apart, so the third opened 22 instants after it
+      // or later and is still younger than the horizon at the apply.
+      if (held_singles < HELD_PULSES - 1) begin
+        u_bench.error($sformatf(
+                      "%0d singles of block %0d accepted from instant %0d to the commit, %0d or more expected",
+                      held_singles, CHANGED, held_instant, HELD_PULSES - 1));
       end
       commit_instant[run] = kgl_dpi_count(u_bench.model);
       u_bench.write_register(BLOCK_BASE + BLOCK_SPAN * CHANGED + HOLDOFF_OFFSET, NEW_HOLDOFF, 0);
@@ -197,8 +209,8 @@ if (1) begin : kgl_top_reconfig
         kgl_dpi_block_exact(u_bench.model, CHANGED) == 0) begin
       u_bench.error($sformatf("not every single of block %0d was compared with the model", CHANGED));
     end
-    $display("block %0d: %0d singles accepted during the stall, held through the commit at count %0d and the apply at %0d",
-             CHANGED, held_singles, commit_instant[1], apply_instant);
+    $display("block %0d: %0d singles accepted from instant %0d, held through the commit at count %0d and the apply at %0d",
+             CHANGED, held_singles, held_instant, commit_instant[1], apply_instant);
     if (u_bench.counter_of(CHANGED, "drain_loss") == 0) begin
       $display("note: no arrival of block %0d fell into its drain or settle", CHANGED);
     end
