@@ -270,18 +270,25 @@ Tests
    * - ``kgl_top_reconfig``
      - 32, 12, 64
      - A commit of new hold-off and baseline settings on block 5 while its
-       singles wait in the buffer and the delay line, against a run that
-       writes the same shadows without the commit. Two bursts of pairs on
-       blocks 6 to 31 and a stalled link fill the prompt queue, so the
-       coincidence unit holds the merge. Block 5 gets four pulses 32 instants
-       apart during the stall, and the merge takes only the first out of the
-       buffer, so the others wait there through the commit and the apply.
-       They must leave after the link resumes exactly as the model formed
-       them under the old settings, with none of them dropped. The other
-       blocks must be identical in both runs, and block 5 must meet the
-       identity. The 48-bit count wraps during the traffic, with pairs placed
-       one instant apart around it, and the run must report a prompt and a
-       delayed record whose two times lie on both sides of the wrap.
+       singles wait in the buffer, against a run that writes the same shadows
+       without the commit. Two bursts of pairs on blocks 6 to 31 and a stalled
+       link fill the prompt queue, so the coincidence unit stops, and it holds
+       the merge once its window ring is full. That depends on the traffic and
+       comes before the commit on seeds 1 and 2 but only after the apply on
+       seed 4. Block 5 gets four pulses 32 instants apart during the stall. The
+       first comes at an instant drawn from the seed, 136 to 232 instants
+       before the commit is written, so the pulses meet the other blocks'
+       traffic differently on each seed. Even at the earliest, the last three
+       are younger than the merge horizon at the apply, so they wait in the
+       buffer through the commit and the apply. At least three singles of block
+       5 must be accepted from the first pulse to the commit, because a random
+       pulse of the block can pile up with one of the four. They must leave
+       after the link resumes exactly as the model formed them under the old
+       settings, with none of them dropped. The other blocks must be identical
+       in both runs, and block 5 must meet the identity. The 48-bit count wraps
+       during the traffic, with pairs placed one instant apart around it, and
+       the run must report a prompt and a delayed record whose two times lie on
+       both sides of the wrap.
      -
    * - ``kgl_top_counters``
      - 16, 14, 128
@@ -545,7 +552,7 @@ Cover points
      - ``kgl_top_snapshot``
    * - second pulse inside the CFT delay
      - ``kgl_top_snapshot``
-   * - commit with singles of the block in the buffer and the delay line
+   * - commit with singles of the block in the buffer
      - ``kgl_top_reconfig``
    * - block flooded at 20 M pulses/s
      - ``kgl_top_isolation``
@@ -1078,9 +1085,9 @@ which the specification now makes exact, and a hit with a small negative
 channel energy lost its single in the block builder. A pulse after a larger
 one is no longer lost, because arrivals are detected on the deconvolved step.
 
-The snapshot, isolation and reconfiguration tests pass on seed 1 at the
-length that ``make test`` runs them. The full target runs gave these
-figures:
+The snapshot and isolation tests pass on seed 1 and the reconfiguration
+test on seeds 1 and 2, at the length that ``make test`` runs them. The full
+target runs gave these figures:
 
 .. list-table::
    :header-rows: 1
