@@ -109,3 +109,17 @@ bind kgl_lane kgl_lane_cov u_kgl_lane_cov (
     .lane_build_hit_valid(lane_build_hit_valid),
     .lane_build_hit      (lane_build_hit)
 );
+
+// The line itself is the coincidence checker's own model
+bind kgl_coinc kgl_coinc_cov u_kgl_coinc_cov (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .delayed_enable   (cfg_q.delayed_enable),
+    .delay_valid      (delayed_valid),
+    .delay_ready      (delayed_ready),
+    .delay_single     (delayed_single),
+    .delay_copy       (delayed_copy),
+    .delay_stream_time(delayed_time),
+    .line_full        (u_kgl_coinc_chk.line_full),
+    .line_oldest      (u_kgl_coinc_chk.line_oldest)
+);
