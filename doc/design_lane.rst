@@ -258,10 +258,30 @@ it.
 
 A lane that locks again inside a drain by the time base stays in that drain,
 and its instants are drain instants (an arrival among them is a drain loss).
-The step counter and the dead time strobes of the drain go on as before. A
-relock in the very cycle of the start step brings its first instant to the
-block stage in the cycle before the drain shows, and ``show_now`` holds that
-instant in the drain rather than letting it start a settle.
+The step counter goes on as before, so the apply stays at the 32nd step, but
+while the lane is locked dead time counts the instants and not the steps (see
+Status and events). A relock in the very cycle of the start step brings its
+first instant to the block stage in the cycle before the drain shows, and
+``show_now`` holds that instant in the drain rather than letting it start a
+settle.
+
+The clear of such an apply meets the sample of the apply cycle. A relocked
+lane whose instants are out of phase with the time base is then in the middle
+of an instant. That instant is dropped, because its last samples belong to the
+new settings, and the lane waits for the next tag 0 without a tag error. For
+example, with the start step in cycle S and a relock on a tag 0 in cycle S + 1,
+the drain instants start in cycles S + 1 to S + 121, and the instant that
+starts in S + 125 is lost because its channel 3 comes in the apply cycle. A
+lane in phase expects tag 0 in the apply cycle, so a sample there that is not
+a valid tag 0 is an ordinary tag error.
+
+A commit that was written during a drain by instants stays pending through it.
+When the lane has lost its lock in that drain, the first start from its apply
+on finds the lane unlocked and takes the commit, and the new drain by the time
+base starts while the last instants of the old drain are still on their way to
+the block stage. Those instants still count as drain instants of the old drain,
+and the balance of the new one starts only when its first step reaches the
+block stage (``show_now``).
 
 A tag error that meets a taken commit before its drain has begun also turns it
 into a drain by time base steps. That covers a commit still waiting for its
@@ -328,9 +348,14 @@ them as follows.
   unlocked at that step. Its relock is part of the drain by the time base.
 * A lane that is locked at the start step but was cleared by a relock after
   instant n - 5 refuses the commit, since that instant is not one of its own.
-* In a drain by the time base, dead time counts each of the 32 steps while
-  the run bit is set, locked or not, and a lock lost again inside it keeps
-  the apply at the 32nd step.
+* In a drain by the time base, a step counts as dead time when the lane is
+  unlocked at it, that is unlocked after the sample of the cycle before the
+  step, as for the lock at the start step. A relocked lane out of phase with
+  the time base therefore counts 31 instead of 32 when it stays locked to the
+  apply, because its last instant straddles the apply.
+* The dead time that a lock lost inside a drain by the time base raises is
+  compared with the steps up to the cycle of the sample that broke the lock,
+  that cycle included.
 
 Status and events
 ^^^^^^^^^^^^^^^^^
@@ -381,7 +406,8 @@ channel 0 is on ``lane_sample``.
      - none
      - 19 cycles after channel 0 of D + 32 was on ``lane_sample``, or never
        when that sample relocks the lane
-   * - drain to unlocked, relock inside a drain by the time base
+   * - drain to unlocked, relock inside a drain by the time base, whether or
+       not the lock is lost again in it
      - none
      - 19 cycles after the apply step, or never when the sample of that
        cycle is a valid tag 0
@@ -397,7 +423,9 @@ apply (``t0(D) + 126``), because the tag error marker changes the state only
 once ``apply_done_q`` is set. A marker that reaches the block stage after the
 apply shows at once, which is the case from channel 0 of D + 27 on. An earlier
 loss shows when the clear of the apply meets channel 0 of D + 32 and finds the
-lane still unlocked.
+lane still unlocked. In a drain by the time base a tag error marker leaves the
+state at drain as long as it comes from before the apply (``timed_block``), so
+the instants of a quick relock just before the apply stay drain instants.
 
 ``lane_ctrl_events`` carries one record per cycle, and each event is counted
 in exactly one cycle. Arrival outcomes, dead instants and abandoned hits are
@@ -405,15 +433,37 @@ strobed one cycle after the block step, no-time drops and reject recounts with
 the hit record, tag errors from the sequencer and overrange and stuck events
 from the ingress. The run bit of an instant is the one it carries, so an
 arrival or a dead instant counts when ``ctrl_lane_run`` was set as its
-channel 3 arrived. Dead time steps of a drain by the time base, and of a drain
-by instants while the lane is unlocked, are strobed two cycles after the step.
-The steps a drain started by a tag error has already missed are strobed in
-the following free cycles, and so are the steps between a lost
-lock and the block step that starts a drain by instants, and a step that
-meets an instant. Every one of these steps counts by the run bit of its own
-step cycle. For the missed steps we keep that bit in a seven-step history
-(``run_ticks_q``), because the run bit can change before the tag error reaches
-the block stage.
+channel 3 arrived. More than one dead time event in a cycle is owed
+(``dead_owed_q``) and strobed in the following free cycles.
+
+Steps of a drain by the time base are counted at the block stage. Every step
+enters a 16-stage line (``step_line_q``) two cycles after its port cycle, with
+the run bit of that cycle and the lock after it, and leaves the line 18 cycles
+after the port cycle, together with a marker from that cycle. Steps, instants
+and tag errors of the drain are therefore taken in the order they had at the
+port, whatever the 19 cycles between the port and the block stage hold.
+
+* An unlocked step of the run is strobed.
+* A locked step of the run lowers the balance (``balance_q``), and an instant
+  of the drain with the run bit raises it. The balance is the dead time of the
+  drain so far less its steps of the run.
+* A tag error marker inside the drain strobes the missing dead time when the
+  balance is negative and clears it, which raises the dead time to the steps
+  so far.
+* A drain started by a tag error marker also takes the steps still in the
+  line, less the ones up to the acknowledge (``skip_ticks_q``).
+
+The apply leaves the line with the port cycle it happened in
+(``step_block.apply``), so steps and tag errors from after the apply are not
+part of the drain.
+
+Steps of a drain by instants while the lane is unlocked are strobed two cycles
+after the step, and the steps between a lost lock and the block step that
+starts a drain by instants are owed when that drain starts (``lost_ticks_q``).
+The line marks both as counted. A tag error inside instant a + Heff turns a
+drain that had just begun by instants into one by the time base, and the mark
+keeps those steps from being counted again.
+
 A reject recount that meets a pile-up arrival in the same cycle waits one
 cycle. ``lane_ctrl_walk_data`` returns the walk entry at
 ``ctrl_lane_walk_index`` one cycle after the index is presented.

@@ -66,13 +66,22 @@ module kgl_hitdet
   localparam int unsigned LEAVE_W = 3;
   localparam logic [LEAVE_W-1:0] LEAVE_DELAY = 3'd4;
   localparam int unsigned SHOW_W = 5;
-  localparam int unsigned OWED_W = TICK_SINCE_W + 1;
-  localparam int unsigned RUN_HISTORY = (1 << TICK_SINCE_W) - 1;
+  localparam int unsigned LINE_DEPTH = MARKER_STAGE - 2;
   localparam int unsigned HELD_W = 5;
 
   // A drain taken without a lock shows on the state when a marker sent at
   // its first time base step would reach the block stage
   localparam logic [SHOW_W-1:0] DRAIN_SHOW_DELAY = SHOW_W'(MARKER_STAGE);
+
+  // A time base step, with the run bit and the lock after its port cycle
+  typedef struct packed {
+    logic tick;
+    logic run;
+    logic locked;
+    logic lost;
+    logic counted;
+    logic apply;
+  } step_entry_t;
 
   typedef enum logic [1:0] {
     COMMIT_NONE = 2'd0,
@@ -145,9 +154,24 @@ module kgl_hitdet
   logic [TICK_SINCE_W-1:0] ack_ticks_q;
   logic [TICK_SINCE_W-1:0] marker_ticks;
   logic [TICK_SINCE_W-1:0] start_ticks;
-  logic [RUN_HISTORY-1:0] run_ticks_q;
-  logic [RUN_HISTORY-1:0] run_ticks_mask;
-  logic [TICK_SINCE_W-1:0] start_run_ticks;
+
+  // Steps of a drain by the time base, lined up with the block stage
+  step_entry_t step_entry;
+  step_entry_t step_line_q[LINE_DEPTH];
+  step_entry_t step_block;
+  logic timed_block_q;
+  logic timed_block;
+  logic [TICK_SINCE_W-1:0] skip_ticks_q;
+  logic [TICK_SINCE_W-1:0] skip_now;
+  logic line_tick;
+  logic dead_line;
+  logic held_line;
+  logic timed_instant;
+  logic signed [BALANCE_W-1:0] balance_q;
+  logic signed [BALANCE_W-1:0] balance_base;
+  logic signed [BALANCE_W-1:0] balance_raised;
+  logic raise;
+  logic [OWED_W-1:0] raise_steps;
 
   // Lock at the start step
   logic start_check;
@@ -166,7 +190,6 @@ module kgl_hitdet
   logic decide;
   logic drain_now;
   logic drain_after_hit;
-  logic timed_now;
   logic protected_now;
   logic run_arrival;
   logic pileup_arrival;
@@ -174,14 +197,11 @@ module kgl_hitdet
   logic open_hit;
   logic quiet;
   logic dead_step;
-  logic dead_tick;
-  logic [1:0] dead_tick_q;
   logic dead_unlocked;
   logic lost_tick;
   logic [TICK_SINCE_W-1:0] lost_ticks_q;
   logic [OWED_W-1:0] dead_owed_q;
-  logic [OWED_W-1:0] owed_add;
-  logic owed_take;
+  logic [OWED_W-1:0] dead_total;
   logic dead_emit;
   logic accept_step;
   logic accept_unlocked;
@@ -206,6 +226,7 @@ module kgl_hitdet
 
   kgl_lane_cfg_t cfg_unused;
   kgl_lane_token_t token_unused;
+  logic lost_unused;
 
   // Events
   logic arrival_event_q;
@@ -363,14 +384,6 @@ module kgl_hitdet
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_ticks_q <= '0;
-    end else if (tick) begin
-      run_ticks_q <= {run_ticks_q[RUN_HISTORY-2:0], ctrl_lane_run};
-    end
-  end
-
   // Lock at the start step. The lock after the port cycle of a predicted step
   // shows here two cycles later, the first cycle in which a commit started at
   // that step is offered. The block stage runs 19 cycles behind the port, so a
@@ -420,7 +433,6 @@ module kgl_hitdet
   assign decide = step && (commit_q == COMMIT_WAIT) && (commit_wait_q == '0);
   assign drain_now = decide && (state_settle == BLOCK_IDLE);
   assign state_now = drain_now ? BLOCK_DRAIN : state_settle;
-  assign timed_now = !drain_now && drain_timed_q;
   assign baseline_now = !settle_entry && baseline_phase_q;
   assign windows_now = !settle_entry && windows_q;
   assign fill_now = settle_entry ? fill_q : fill_left_q;
@@ -441,25 +453,65 @@ module kgl_hitdet
   // while unlocked. A step is compared with the lock state after the same
   // port cycle, which the ingress shows two cycles later.
   assign dead_step = step && block_s18.run && ((state_now == BLOCK_BUSY) ||
-      (state_now == BLOCK_SETTLE) || ((state_now == BLOCK_DRAIN) && !timed_now));
+      (state_now == BLOCK_SETTLE) || (state_now == BLOCK_DRAIN));
   assign dead_unlocked = tick_past_q[1] && run_past_q[1] && !ingress_hitdet_locked &&
       (state_q == BLOCK_DRAIN) && !drain_timed_q && !apply_done_q;
-  assign dead_tick = dead_tick_q[1] || dead_unlocked;
 
   // Steps of the run after a lost lock that come before the block step of the
   // instant that starts the drain. They are owed when that drain starts.
   assign lost_tick = tick_past_q[1] && run_past_q[1] && !ingress_hitdet_locked &&
       (state_q != BLOCK_DRAIN);
-  assign dead_emit = dead_step || dead_tick || (dead_owed_q != '0);
 
-  // Dead time owed for steps before a drain was known, and for a step that
-  // met an instant
-  assign owed_add = (start_marker_drain ?
-      OWED_W'(start_run_ticks) + OWED_W'(tick && !ack_q && ctrl_lane_run) : '0) +
-      OWED_W'(dead_step && dead_tick) +
+  // Each step of a drain by the time base reaches the block stage together
+  // with a marker from its port cycle, so steps, instants and lock losses are
+  // taken there in port order. A drain started by a marker also takes the
+  // steps still in the line, less the ones before the acknowledge.
+  assign step_entry = '{
+          tick: tick_past_q[1],
+          run: run_past_q[1],
+          locked: ingress_hitdet_locked,
+          lost: lost_tick,
+          counted: dead_unlocked,
+          apply: clear_delay_q[1]
+      };
+  assign step_block = step_line_q[LINE_DEPTH-1];
+
+  // Steps owed after a lost lock are marked counted when the drain by instants
+  // takes them, and forgotten at a relock, like lost_ticks_q
+  function automatic step_entry_t line_update(input step_entry_t entry);
+    step_entry_t updated = entry;
+    if (start_step_drain && !ingress_hitdet_locked && entry.lost) begin
+      updated.counted = 1'b1;
+    end
+    if (ingress_hitdet_locked) begin
+      updated.lost = 1'b0;
+    end
+    return updated;
+  endfunction
+  assign timed_block = timed_block_q && !step_block.apply;
+  assign skip_now = start_marker_drain ?
+      (marker_ticks - start_ticks + TICK_SINCE_W'(tick && ack_q)) : skip_ticks_q;
+  assign line_tick = step_block.tick && (timed_block || show_now || start_marker_drain) &&
+      (skip_now == '0) && !step_block.counted;
+  assign dead_line = line_tick && step_block.run && !step_block.locked;
+  assign held_line = line_tick && step_block.run && step_block.locked;
+
+  // While the lane is locked in such a drain its instants count instead of
+  // its steps. The balance is the dead time of the drain less its steps of
+  // the run, and a lock lost again raises the dead time to those steps.
+  assign timed_instant = dead_step && (state_now == BLOCK_DRAIN) &&
+      (timed_block || show_now || start_marker_drain);
+  assign balance_base = (show_now || start_marker_drain) ? '0 : balance_q;
+  assign raise = (block_s18.kind == TOKEN_ERROR) && timed_block && (balance_base < 0);
+  assign balance_raised = raise ? '0 : balance_base;
+  assign raise_steps = raise ? OWED_W'(-balance_base) : '0;
+
+  // One strobe per cycle, the rest owed for the next free cycles
+  assign dead_total = dead_owed_q + OWED_W'(dead_step) + OWED_W'(dead_unlocked) +
+      OWED_W'(dead_line) + raise_steps +
       ((start_step_drain && !ingress_hitdet_locked) ?
       OWED_W'(lost_ticks_q) + OWED_W'(lost_tick) : '0);
-  assign owed_take = !dead_step && !dead_tick && (dead_owed_q != '0);
+  assign dead_emit = dead_total != '0;
 
   // Commit handshake. A lane locked at the start step decides at a block
   // step. Any other lane takes the commit in the first cycle it is offered,
@@ -481,16 +533,29 @@ module kgl_hitdet
   assign start_ticks = (commit_q != COMMIT_WAIT) ? marker_ticks :
       (ack_q ? '0 : ((ack_ticks_q < marker_ticks) ? ack_ticks_q : marker_ticks));
 
-  // Owed steps count as dead time by the run bit of their own step, which
-  // may differ from the run bit when the marker arrives
-  assign run_ticks_mask = RUN_HISTORY'((RUN_HISTORY + 1)'(1) << start_ticks) - 1'b1;
-
-  always_comb begin
-    start_run_ticks = '0;
-    for (int index = 0; index < int'(RUN_HISTORY); index++) begin
-      start_run_ticks = start_run_ticks + TICK_SINCE_W'(run_ticks_q[index] && run_ticks_mask[index]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < int'(LINE_DEPTH); stage++) begin
+        step_line_q[stage] <= '0;
+      end
+      timed_block_q <= 1'b0;
+      skip_ticks_q <= '0;
+      balance_q <= '0;
+    end else begin
+      step_line_q[0] <= line_update(step_entry);
+      for (int stage = 1; stage < int'(LINE_DEPTH); stage++) begin
+        step_line_q[stage] <= line_update(step_line_q[stage-1]);
+      end
+      if (show_now || start_marker_drain) begin
+        timed_block_q <= 1'b1;
+      end else if (step_block.apply) begin
+        timed_block_q <= 1'b0;
+      end
+      skip_ticks_q <= skip_now - TICK_SINCE_W'(step_block.tick && (skip_now != '0));
+      balance_q <= balance_raised + BALANCE_W'(timed_instant) - BALANCE_W'(held_line);
     end
   end
+
   assign timed_tick = timed_q && tick && !ack_q;
   assign timed_apply = timed_tick && (drain_ticks_q == TICK_COUNT_W'(DRAIN_INSTANTS - 1));
   assign in_pick_range = (block_s18.seq - hit_seq_q) <= SEQ_W'(pick_offset_q);
@@ -513,7 +578,6 @@ module kgl_hitdet
       show_armed_q <= 1'b0;
       show_q <= '0;
       ack_ticks_q <= '0;
-      dead_tick_q <= '0;
       dead_owed_q <= '0;
       lost_ticks_q <= '0;
       apply_q <= 1'b0;
@@ -563,8 +627,7 @@ module kgl_hitdet
       end
 
       // Dead time
-      dead_tick_q <= {dead_tick_q[0], ctrl_lane_run && timed_tick};
-      dead_owed_q <= dead_owed_q + owed_add - OWED_W'(owed_take);
+      dead_owed_q <= dead_total - OWED_W'(dead_emit);
       if (ingress_hitdet_locked) begin
         lost_ticks_q <= '0;
       end else if (lost_tick && (lost_ticks_q != '1)) begin
@@ -582,7 +645,7 @@ module kgl_hitdet
       if (marker) begin
         unique case (block_s18.kind)
           TOKEN_ERROR: begin
-            if ((state_block != BLOCK_DRAIN) || apply_done_q) begin
+            if ((state_block != BLOCK_DRAIN) || (apply_done_q && !timed_block)) begin
               state_q <= BLOCK_UNLOCKED;
               apply_done_q <= 1'b0;
             end
@@ -762,5 +825,6 @@ module kgl_hitdet
   // Fields this module does not read
   assign cfg_unused = ctrl_lane_cfg ^ lane_cfg_hold;
   assign token_unused = token_s16 ^ block_s18;
+  assign lost_unused = step_block.lost;
 
 endmodule

@@ -51,6 +51,11 @@ package kgl_lane_pkg;
   localparam int unsigned TICK_COUNT_W = 6;
   localparam int unsigned TICK_SINCE_W = 3;
 
+  // Dead time strobes still owed, and the dead time of a drain by the time
+  // base less its steps of the run, which lies within one drain
+  localparam int unsigned OWED_W = 6;
+  localparam int unsigned BALANCE_W = 7;
+
   typedef enum logic [2:0] {
     TOKEN_NONE    = 3'd0,
     TOKEN_SAMPLE  = 3'd1,
