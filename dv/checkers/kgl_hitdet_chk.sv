@@ -17,10 +17,26 @@ module kgl_hitdet_chk
     input kgl_block_state_e state_q,
     input logic baseline_phase_q,
     input logic shaper_hitdet_base_update,
-    input logic [LENGTH_W-1:0] busy_left_q
+    input logic [LENGTH_W-1:0] busy_left_q,
+    input kgl_lane_token_t block_s18,
+    input logic lane_epoch,
+    input logic ctrl_lane_time_step,
+    input logic apply_q,
+    input logic apply_timed_q,
+    input logic signed [BALANCE_W-1:0] balance_q,
+    input logic [OWED_W-1:0] dead_owed_q
 );
 
   localparam int unsigned COUNT_W = 32;
+  localparam int unsigned SINCE_W = 5;
+
+  // The last instant of the old settings reaches the block stage 18 cycles
+  // after its channel 3 was received: before the apply cycle for a drain by
+  // the time base, and in the cycle after it for a drain by instants
+  localparam int unsigned OLD_LAST_TIMED = MARKER_STAGE - 1;
+  localparam int unsigned OLD_LAST_INSTANTS = MARKER_STAGE + 1;
+  localparam int unsigned OWED_LIMIT = 48;
+  localparam logic signed [BALANCE_W-1:0] BALANCE_LIMIT = BALANCE_W'(DRAIN_INSTANTS);
 
   logic [COUNT_W-1:0] arrivals_q;
   logic [COUNT_W-1:0] opened_q;
@@ -29,6 +45,9 @@ module kgl_hitdet_chk
   logic [LENGTH_W-1:0] heff_formula_q;
   logic [LENGTH_W-1:0] heff_expected_q;
   logic [1:0] heff_ready_q;
+  logic [SINCE_W-1:0] since_apply_q;
+  logic timed_apply_seen_q;
+  kgl_lane_token_t token_unused;
   kgl_lane_cfg_t cfg_unused;
 
   function automatic int unsigned clamp(input int unsigned value, input int unsigned low,
@@ -86,6 +105,20 @@ module kgl_hitdet_chk
 
   // Only the hold-off fields are checked here
   assign cfg_unused = ctrl_lane_cfg;
+  assign token_unused = block_s18;
+
+  // Cycles since the last apply, and its kind
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_apply_q <= '1;
+      timed_apply_seen_q <= 1'b0;
+    end else if (apply_q) begin
+      since_apply_q <= SINCE_W'(1);
+      timed_apply_seen_q <= apply_timed_q;
+    end else if (since_apply_q != '1) begin
+      since_apply_q <= since_apply_q + 1'b1;
+    end
+  end
 
   // Every arrival has exactly one outcome
   a_one_outcome :
@@ -110,6 +143,26 @@ module kgl_hitdet_chk
   a_busy_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == BLOCK_BUSY |-> busy_left_q != '0 && busy_left_q < LENGTH_W'(HOLDOFF_MAX));
+
+  // A drain by the time base applies in the cycle of its last step
+  a_timed_apply_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply_q && apply_timed_q |-> ctrl_lane_time_step);
+
+  // Every sample from the apply cycle on is handled with the new settings, so
+  // an instant that straddles the apply never reaches the block stage
+  a_old_instant_before_apply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step && (block_s18.epoch != lane_epoch) |->
+      since_apply_q <= SINCE_W'(timed_apply_seen_q ? OLD_LAST_TIMED : OLD_LAST_INSTANTS));
+
+  // Dead time of a drain by the time base: the balance of instants against
+  // steps stays within one drain, and the owed strobes never wrap
+  a_balance_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      balance_q >= -BALANCE_LIMIT && balance_q <= BALANCE_LIMIT);
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) dead_owed_q < OWED_W'(OWED_LIMIT));
 
   // One block event per cycle, and the end of settle never meets a step
   a_step_or_marker :

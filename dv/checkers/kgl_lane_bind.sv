@@ -30,7 +30,14 @@ bind kgl_hitdet kgl_hitdet_chk u_kgl_hitdet_chk (
     .state_q                  (state_q),
     .baseline_phase_q         (baseline_phase_q),
     .shaper_hitdet_base_update(shaper_hitdet_base_update),
-    .busy_left_q              (busy_left_q)
+    .busy_left_q              (busy_left_q),
+    .block_s18                (block_s18),
+    .lane_epoch               (lane_epoch),
+    .ctrl_lane_time_step      (ctrl_lane_time_step),
+    .apply_q                  (apply_q),
+    .apply_timed_q            (apply_timed_q),
+    .balance_q                (balance_q),
+    .dead_owed_q              (dead_owed_q)
 );
 
 bind kgl_mwd kgl_mwd_chk u_kgl_mwd_chk (
