@@ -207,7 +207,7 @@ Tests
        round are checked against the specification in the model, and the
        block's dead time, tag errors, drain losses, status and ``COMMIT``
        against the model, then the stream, the counters and the identity of
-       the other blocks. It fails (known issue).
+       the other blocks.
      -
    * - ``kgl_top_pairs``
      - 16, 14, 128
@@ -491,7 +491,7 @@ change, and the lane must show it in exactly that cycle.
        16-bit counter at the largest ``STUCK_LIMIT``, snapshots read back
        word by word with ``PRE`` = ``POST`` = 0 and with 4 and 12, and
        arrivals in the last drain instants and the first instant after the
-       apply. It fails at skews 1 to 3 (known issue).
+       apply.
    * - ``kgl_lane_relock_start``
      - 1
      - A commit written while the lane is unlocked, with the lane locking
@@ -501,8 +501,7 @@ change, and the lane must show it in exactly that cycle.
        step later and loses the lock again in drain instant 8, in every slot,
        back inside the drain or after the apply. A lock lost and regained in
        the 16 cycles before the start step, and a lock lost 6 cycles before
-       it while idle and while in settle. It fails at skews 1 to 3 (known
-       issue).
+       it while idle and while in settle.
    * - ``kgl_lane_relock_run``
      - 1
      - A lane unlocked at the start step that locks again one step later and
@@ -513,7 +512,7 @@ change, and the lane must show it in exactly that cycle.
        clear, or in the one before. The dead time of every drain is worked
        out in the bench from the Reconfiguration rule and must equal the
        model's, and the lane's dead time of every round must equal the
-       model's. It fails at skews 1 to 3 (known issue).
+       model's.
    * - ``kgl_lane_relock_apply``
      - 1
      - A lane unlocked at the start step that locks again one step later, or
@@ -522,8 +521,7 @@ change, and the lane must show it in exactly that cycle.
        instant. A pulse arrives in the instant that holds the apply cycle or
        in the one before, and in one round valid is low from the apply cycle
        for an instant, which must count no tag error. The drain losses and
-       the dead time of every round are checked as above. It fails (known
-       issue).
+       the dead time of every round are checked as above.
    * - ``kgl_lane_second_commit``
      - 1
      - A commit to an idle block and a second one written 8 instants into

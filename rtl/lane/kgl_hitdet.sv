@@ -22,6 +22,7 @@ module kgl_hitdet
     output logic lane_ctrl_commit_ack,
     output logic lane_ctrl_apply,
     output logic hitdet_ingress_clear,
+    output logic hitdet_ingress_clear_timed,
     input  logic ingress_hitdet_locked,
 
     // Instant tokens, arrivals and channel triggers
@@ -821,6 +822,7 @@ module kgl_hitdet
   // The clear meets channel 0 of the first instant after a step drain, and
   // the sample that was on the port in the apply cycle after a timed drain
   assign hitdet_ingress_clear = apply_timed_q ? clear_delay_q[0] : clear_delay_q[2];
+  assign hitdet_ingress_clear_timed = apply_timed_q;
 
   // Fields this module does not read
   assign cfg_unused = ctrl_lane_cfg ^ lane_cfg_hold;
