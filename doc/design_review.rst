@@ -8,7 +8,7 @@ Each row gives the failing case, its severity, the fix now in
 ``doc/interface.rst`` or the design, and the test or run that covers it. A
 cover entry marked *planned* names a test that does not exist yet, and one
 marked *failing* names a test that exists but does not pass yet, so in both
-cases the fix is not yet shown to work. Rows R7 and R8 came from the tests
+cases the fix is not yet shown to work. Rows R7 to R12 came from the tests
 themselves.
 
 .. list-table::
@@ -177,6 +177,56 @@ themselves.
        is gone.
      - ``tb_kgl_lane`` cases ``double_lobe_16_16``, ``double_lobe_8_24``
        and ``holdoff_h_double``, ``holdoff_gap_double``
+   * - R9
+     - A locked lane whose tag 0 is not received in time base phase 0
+       (before any sync, or after one at a lane skew) took a commit from the
+       instant whose channel 3 came in the start step cycle itself, one
+       instant early, so drain losses, dead time and the energies after the
+       apply differed from the model.
+     - medium
+     - The deciding channel 3 comes in cycle ``S + 3 + p``, where ``p`` is
+       the phase of the lane's tag-0 cycles, before the first sync as after
+       it.
+     - ``tb_kgl_top_commit_phase`` (every phase without a sync, and a
+       skewed lane after one) and ``tb_kgl_top_overload_unsynced``, *failing*
+   * - R10
+     - With the delay line full and a copy falling due within a sample of a
+       new single, the chip dropped one more single than the model, because
+       the line was written as a single entered the unit and freed as a copy
+       left the two-way merge, so the outcome hung on pipeline timing.
+     - medium
+     - A single is copied as its original leaves the two-way merge, when the
+       line holds exactly the copies at or after its time, and is dropped
+       only when 256 are held.
+     - ``tb_kgl_top_coinc_loss`` (copies one LSB before, at and after a new
+       single, seeds 1 and 2), the delay-line case of ``tb_kgl_coinc``, and
+       the line model in ``kgl_coinc_chk``
+   * - R11
+     - A lane that locked again inside a drain by the time base counted the
+       drain's 32 steps as dead time instead of its instants, took the run
+       bit of each step, and counted a tag error when the sample of the
+       apply cycle was no valid tag 0. The model, for its part, processed
+       the instant that the apply cuts.
+     - medium
+     - While the relocked lane stays locked, dead time counts its drain
+       instants, each by its own run bit. The instant cut by the apply has
+       no outcome and no dead time, and the cleared lane waits for its next
+       tag 0 without a tag error.
+     - ``tb_kgl_lane_relock_run``, ``tb_kgl_lane_relock_apply``,
+       ``tb_kgl_lane_relock_start``, ``tb_kgl_lane_edges`` and
+       ``tb_kgl_top_relock_drain`` (seeds 1 and 2)
+   * - R12
+     - A second commit written inside a drain by instants lost up to four
+       late drain instants of dead time when the lock was lost in that
+       drain, and a busy block that lost its lock inside instant ``a +
+       Heff`` counted some steps twice.
+     - low
+     - Every drain instant counts once, and the pending commit is taken at
+       the first start in or after the apply cycle.
+     - ``tb_kgl_lane_second_commit`` and ``tb_kgl_top_relock_drain``; the
+       reconfiguration with singles in flight meets other blocks' traffic
+       at an instant drawn from the seed in ``tb_kgl_top_reconfig`` (seeds
+       1 and 2)
 
 Points that held when worked through: the history RAM slot schedule, the
 block builder's skid buffers, the link budget, two beats per single, and the
