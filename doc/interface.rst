@@ -1303,11 +1303,16 @@ A drain by instants that began at instant ``D`` (``n`` for an idle block,
 ``a + Heff`` for a busy one) keeps its apply in cycle ``t0(D) + 126``, two
 cycles before channel 0 of instant ``D + 32`` is due, even when the lock is
 lost during the drain. A relock before the apply continues the drain, and the
-instants received after it are drain instants. Dead time then counts the drain
+instants received after it whose channel-3 sample comes in cycle
+``t0(D) + 127`` or earlier are drain instants. Dead time then counts the drain
 instants received, and each step whose cycle is at most ``t0(D) + 124`` and
 falls while the lane is unlocked, that is after the cycle of the sample that
 broke the lock and up to the cycle of the relock, that cycle included. The
-first lock after the apply starts the settle.
+clear meets the sample received in cycle ``t0(D) + 128``, and the first lock
+from that sample on starts the settle. A lane that locked again before that
+cycle and is inside an instant there (for example after a relock on a tag 0 of
+cycle ``t0(D) + 126``) drops that instant without an outcome, dead time or tag
+error, and its next tag 0 starts the settle.
 
 Settle has a fill phase of ``m + L + d`` instants (with the new settings), then
 a baseline phase that ends with the instant of the first baseline update after

@@ -522,6 +522,17 @@ change, and the lane must show it in exactly that cycle.
        in the one before, and in one round valid is low from the apply cycle
        for an instant, which must count no tag error. The drain losses and
        the dead time of every round are checked as above.
+   * - ``kgl_lane_relock_clear``
+     - 1
+     - A drain by instants from D that loses its lock in instant D + 8 and
+       locks again on a tag 0 in cycle t0(D) + 124 to t0(D) + 129, the lane's
+       samples held back 0 to 3 cycles in the gap to bring its tag 0 there,
+       at lane skews 0 to 3. A pulse arrives in the first or second instant
+       after the relock, or none does, and one more after the settle. The
+       first settle instant (from the first tag 0 at or after t0(D) + 128)
+       and, without the early pulse, the dead time are checked against the
+       Reconfiguration rule, and the lane's dead time of every round must
+       equal the model's.
    * - ``kgl_lane_second_commit``
      - 1
      - A commit to an idle block and a second one written 8 instants into

@@ -23,6 +23,7 @@ $(eval $(call lane_test,kgl_lane_edges,14,edges))
 $(eval $(call lane_test,kgl_lane_relock_start,14,relock_at_start))
 $(eval $(call lane_test,kgl_lane_relock_run,14,relock_run))
 $(eval $(call lane_test,kgl_lane_relock_apply,14,relock_apply))
+$(eval $(call lane_test,kgl_lane_relock_clear,14,relock_clear))
 $(eval $(call lane_test,kgl_lane_second_commit,14,second_commit))
 
 LANE_RTL := $(addprefix rtl/lane/,kgl_lane_pkg.sv kgl_ingress.sv kgl_mwd.sv kgl_arrival.sv kgl_shaper.sv \

@@ -309,6 +309,7 @@ struct kgl_block {
     int drain_count;
     int drain_hold;
     int drain_left;
+    int clear_left;
     int drain_timed;
     int drain_steps;
     int drain_run_steps;

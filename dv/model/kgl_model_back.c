@@ -721,6 +721,7 @@ void kgl_model_reset(struct kgl_model *model)
         block->boundary = 0;
         block->drain_after_hit = 0;
         block->drain_count = 0;
+        block->clear_left = 0;
         block->snapshot_jobs = 0;
         block->uncertain_split = 0;
         block->has_single = 0;

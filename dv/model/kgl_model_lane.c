@@ -371,6 +371,7 @@ static int baseline_step(struct kgl_block *block, int quiet)
 static void start_drain(struct kgl_block *block)
 {
     block->mode = KGL_MODE_DRAIN;
+    block->clear_left = 0;
     block->drain_count = 0;
     block->drain_timed = 0;
     block->drain_steps = 0;
@@ -621,12 +622,17 @@ static void step_start(struct kgl_model *model, int b)
 static void lock_lane(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
+    int drain_left = block->drain_left;
 
-    /* a relock inside a drain that lost its lock counts the instants up to D + 31 */
-    if (block->drain_left >= 2)
-        block->drain_count = KGL_MODEL_DRAIN_INSTANTS - ((block->drain_left - 2) / 4 + 1);
+    /* A relock inside a drain that lost its lock counts the instants whose
+     * channel 3 comes by t0(D) + 127. With none left, the apply stays in
+     * t0(D) + 126. */
+    if (drain_left >= 2)
+        block->drain_count = KGL_MODEL_DRAIN_INSTANTS - ((drain_left - 2) / 4 + 1);
     block->locked = 1;
     kgl_lane_clear(model, b);
+    if (drain_left == 1)
+        block->drain_left = 1;
     if (block->mode != KGL_MODE_DRAIN)
         block->mode = KGL_MODE_FILL;
 }
@@ -686,6 +692,7 @@ static void lose_lock(struct kgl_model *model, int b)
          * was due in slot expected_tag of instant D + drain_count. */
         block->drain_left = 4 * (KGL_MODEL_DRAIN_INSTANTS - block->drain_count) - 2 -
                             block->expected_tag;
+        block->clear_left = block->drain_left + 2;
         if (block->drain_left <= 0) {
             block->drain_left = 0;
             kgl_lane_apply(model, b);
@@ -706,6 +713,14 @@ void kgl_lane_cycle(struct kgl_model *model, int b)
         block->drain_hold--;
     if (block->drain_left > 0 && --block->drain_left == 0)
         kgl_lane_apply(model, b);
+
+    /* The clear meets the sample of t0(D) + 128, and a lane that relocked
+     * before it and is inside an instant drops that instant */
+    if (block->clear_left > 0 && --block->clear_left == 0 && block->locked &&
+        block->expected_tag != 0) {
+        block->locked = 0;
+        block->mode = KGL_MODE_IDLE;
+    }
     block->phase_seen = model->phase;
 
     /* An accepted sync gives a step only in phase 3 and never starts a commit,

@@ -503,6 +503,8 @@ package kgl_lane_tb_pkg;
     real origin;
     stuck_window_t stuck_windows[$];
     tag_fault_t tag_faults[$];
+    int slip_first;
+    int slip_cycles;
 
     // Snapshot reader, standing in for the egress
     bit snapshots;
@@ -614,6 +616,8 @@ package kgl_lane_tb_pkg;
       quiet = 1'b0;
       stuck_windows.delete();
       tag_faults.delete();
+      slip_first = -1;
+      slip_cycles = 0;
       kgl_lp_clear();
 
       if (generator >= 0) kgl_wg_destroy(generator);
@@ -727,6 +731,7 @@ package kgl_lane_tb_pkg;
     task automatic step();
       bit apply_now;
       bit commit;
+      bit slipped;
       int source;
       int valid;
       int tag;
@@ -751,10 +756,18 @@ package kgl_lane_tb_pkg;
       tag = 0;
       sample = 0;
       if (generator >= 0) begin
-        void'(kgl_wg_next_cycle(generator));
-        void'(kgl_wg_next_cycle(quiet_generator));
+        // A slip holds the generators with valid low, which moves the lane's
+        // tags and instants later by one cycle each
+        slipped = slip_first >= 0 && stimulus_cycle >= slip_first &&
+            stimulus_cycle < slip_first + slip_cycles;
+        if (slipped) begin
+          skew++;
+        end else begin
+          void'(kgl_wg_next_cycle(generator));
+          void'(kgl_wg_next_cycle(quiet_generator));
+        end
         source = quiet ? quiet_generator : generator;
-        valid = kgl_wg_lane_valid(source, LANE);
+        valid = slipped ? 0 : kgl_wg_lane_valid(source, LANE);
         tag = kgl_wg_lane_tag(source, LANE);
         sample = kgl_wg_lane_sample(source, LANE);
         if (valid != 0) sample = shape_sample(tag, sample);
@@ -921,6 +934,9 @@ package kgl_lane_tb_pkg;
       if (model_locked) begin
         if (stimulus_valid == 0 || stimulus_tag != model_expected_tag) begin
           model_locked = 1'b0;
+        end else if (!timed_drain && state == int'(BLOCK_UNLOCKED)) begin
+          // the clear of a drain by instants met this lane inside an instant
+          model_locked = 1'b0;
         end else begin
           model_expected_tag = (stimulus_tag + 1) % CHANNELS;
           // the last step of a drain by the time base can come right after this
@@ -975,7 +991,11 @@ package kgl_lane_tb_pkg;
       int first_sample = cycle - (CHANNELS - 1);
       int heff = kgl_dpi_heff(model, LANE);
       bit ends = model_post_previous == int'(BLOCK_BUSY) && model_instant == model_open + heff;
-      if (model_post_previous < 0) shown = post;
+      if (model_post_previous < 0) begin
+        // a relock inside a drain by instants whose first instant is its last
+        shown = (previous_model_state == int'(BLOCK_DRAIN) && post == int'(BLOCK_SETTLE)) ?
+            int'(BLOCK_DRAIN) : post;
+      end
       else if (post == int'(BLOCK_DRAIN) && model_post_previous != int'(BLOCK_DRAIN)) begin
         shown = post;
       end else if (ends) shown = int'(BLOCK_IDLE);
@@ -1453,6 +1473,11 @@ package kgl_lane_tb_pkg;
     endfunction
 
     // slot 0 to 3 is the cycle within the instant, that is the tag the lane expects
+    function void slip(int first, int cycles);
+      slip_first  = first;
+      slip_cycles = cycles;
+    endfunction
+
     function void tag_fault(int instant, int slot, bit wrong_tag, int quiet_cycles);
       tag_faults.push_back('{cycle: (int'(origin) + instant) * INSTANT_CYCLES + skew + slot,
                            wrong_tag: wrong_tag, quiet_cycles: quiet_cycles});

@@ -87,6 +87,14 @@ module tb_kgl_lane #(
   localparam int SETTLE_LOCK_CYCLES = 40;
   localparam int LATE_LOSS_CYCLES = 6;
 
+  // Relocks around the clear of a drain by instants, in cycles from channel 0
+  // of its first instant, and the pulse after the settle
+  localparam int CLEAR_RELOCK_FIRST = 124;
+  localparam int CLEAR_RELOCKS = 6;
+  localparam int CLEAR_CYCLE = DRAIN_INSTANTS * INSTANT_CYCLES;
+  localparam int CLEAR_EARLY_KINDS = 3;
+  localparam int CLEAR_LATE_PULSE = 150;
+
   // Pulse pair sizes, first and second: 1:1, 4:1 and 1:4
   localparam real PAIR_FIRST[RATIOS] = '{SMALL, 0.4, 0.1};
   localparam real PAIR_SECOND[RATIOS] = '{SMALL, 0.1, 0.4};
@@ -1071,6 +1079,83 @@ module tb_kgl_lane #(
     return ((steps > dead) ? steps : dead) + later;
   endfunction
 
+  // A drain by instants from D loses its lock in instant D + 8 and the lane
+  // locks again on a tag 0 in cycle t0(D) + 124 to t0(D) + 129, its samples
+  // slipped by the cycles that bring its tag 0 there. The clear meets the
+  // sample of t0(D) + 128, so a lane then inside an instant drops it without a
+  // tag error and settles from its next tag 0. A pulse arrives in the first or
+  // second instant after the relock, or none does, and one more after settle.
+
+  task automatic case_relock_clear(int skew);
+    lane_settings settings[2];
+    lane_settings next;
+    int first;
+    int fault;
+    int relock;
+    int shift;
+    int relock_instant;
+    int late;
+    int settle_cycle;
+    int expected;
+    int counted;
+    int dead;
+    int lane_dead;
+    string label;
+    int round = 0;
+    begin_skew_case("relock_clear", skew, settings);
+    env.set_origin();
+    for (int early = 0; early < CLEAR_EARLY_KINDS; early++) begin
+      for (int offset = CLEAR_RELOCK_FIRST; offset < CLEAR_RELOCK_FIRST + CLEAR_RELOCKS;
+           offset++) begin
+        round++;
+        next = settings[round%2];
+        env.run_instants(PAIR_RESOLUTION);
+        env.commit(next);
+        env.wait_drain(first);
+        dead = env.model_count(COUNT_DEAD_TIME) - 1;
+        lane_dead = env.lane_count[COUNT_DEAD_TIME];
+
+        // valid low from the fault to the relock, with the slip inside the gap
+        fault = first + LOSS_INSTANTS * INSTANT_CYCLES + round % CHANNELS;
+        relock = first + offset;
+        shift = offset % INSTANT_CYCLES;
+        env.slip(fault + 1, shift);
+        env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'b0,
+                                 quiet_cycles: relock - fault - 1});
+        relock_instant = (relock - env.skew - shift) / INSTANT_CYCLES - int'(env.origin);
+        if (early != 0) begin
+          env.pulse(relock_instant + early - 1 - ARRIVAL_LAG, SMALL, 0.5, 0.5);
+        end
+        late = relock_instant + next.settle() + CLEAR_LATE_PULSE;
+        env.pulse(late - ARRIVAL_LAG, SMALL, 0.5, 0.5);
+
+        env.wait_idle();
+        label = $sformatf("round %0d (relock in cycle %0d of the drain, pulse kind %0d)", round,
+                          offset, early);
+        settle_cycle = -1;
+        for (int index = env.model_trace.size() - 1; index >= 0 && settle_cycle < 0; index--) begin
+          if (env.model_trace[index].state == int'(BLOCK_SETTLE)) begin
+            settle_cycle = env.model_trace[index].cycle - SHOW_DRAIN_SETTLE;
+          end
+        end
+        expected = (offset < CLEAR_CYCLE) ? relock + INSTANT_CYCLES : relock;
+        env.expect_model({"first settle cycle of ", label}, settle_cycle - first, expected - first);
+        if (early == 0) begin
+          // steps while unlocked up to the relock, at most t0(D) + 124
+          counted = (offset < CLEAR_CYCLE - INSTANT_CYCLES) ? offset : CLEAR_CYCLE - INSTANT_CYCLES;
+          expected = LOSS_INSTANTS + env.steps_within(fault, first + counted) +
+              int'(offset == CLEAR_CYCLE - INSTANT_CYCLES) + next.settle();
+          env.expect_model({"dead time of ", label}, env.model_count(COUNT_DEAD_TIME) - dead,
+                           expected);
+        end
+        env.run_until(int'(env.origin) + late + 2 * HOLDOFF_MIN);
+        env.wait_idle();
+        compare_round_dead(label, lane_dead, dead);
+      end
+    end
+    end_skew_case(round);
+  endtask
+
   // Lets the model reach the apply of the drain under way and checks the dead
   // time the drain added since dead_before
   task automatic expect_drain_dead(string label, int dead_before, int expected);
@@ -1645,6 +1730,7 @@ module tb_kgl_lane #(
       end
       "relock_run": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_run(skew);
       "relock_apply": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_apply(skew);
+      "relock_clear": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_clear(skew);
       "second_commit": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_second_commit(skew);
       "edges": begin
         for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_timed_drain(skew);
