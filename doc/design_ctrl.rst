@@ -145,6 +145,16 @@ frame boundary the slot is taken, and every count step is a slot when
 step of an accepted sync is never a slot. The offer drops as soon as the ack
 arrives.
 
+An offer opens only in a slot cycle, and only for a block that was pending
+in the step cycle before it, that is for a write that completed before the
+step. A write that completes in the step cycle or in the three cycles after
+it waits for the next slot, although the window of the current one is still
+open. The lane dates a commit by the step before the first cycle of its
+offer, so an offer opened inside the window would start the commit one
+instant early. For example, with ``FRAME_PERIOD`` 0 and a step in cycle S, a
+write completing in cycle S - 1 is offered from S + 1, and one completing in
+cycle S is offered from S + 5.
+
 Quanta and the ``WEIGHT`` fields have their own active copies. They are loaded
 in the boundary cycle of a frame, and in every cycle while ``CTRL.RUN`` is
 clear. Run-static registers (coincidence settings, energy shift, pair map,
@@ -275,7 +285,8 @@ Checkers
        ``pslverr`` only with ``pready``, no ``pready`` in reset or in the first
        cycle after it, count steps of one, sync loads, ``TIME_LO`` reads that
        show the count of the completion cycle, horizon, commit offers
-       only to pending blocks and withdrawn after the ack, active copies that change only after an apply
+       only to pending blocks, opened only in the cycle after a count step
+       that no sync gave and withdrawn after the ack, active copies that change only after an apply
        or a frame boundary, clamped windows, run-static settings that move
        only while idle with the run bit clear, a legal coincidence delay, the
        table request held until done, event kinds and blocks, frame marks

@@ -227,7 +227,9 @@ takes a new value, one cycle after the step itself, so the lane predicts each
 step from the phase of the previous strobe. The lock after the port cycle of
 a step shows on ``ingress_hitdet_locked`` two cycles later, and that is also
 the first cycle in which the controller offers a commit started at the step.
-The lane looks at the commit in that cycle:
+An offer that first appears in a later cycle of the instant would be taken
+as started at that same step, so the controller must open every offer in
+exactly this cycle. The lane looks at the commit in that cycle:
 
 * A lane that is disabled or unlocked takes it at once and drains by the time
   base, unless a drain is still running (a drain by the time base, or a drain

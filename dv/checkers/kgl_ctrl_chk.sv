@@ -166,19 +166,37 @@ module kgl_ctrl_chk
 
   // Commit sequence
   logic [NUM_BLOCKS-1:0] pending_q;
+  kgl_count_t count_q;
+  logic sync_accept_q;
+  logic count_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
+      count_q <= '0;
+      sync_accept_q <= 1'b0;
     end else begin
       pending_q <= regs_blocks_commit_set | (pending_q & ~lane_ctrl_commit_ack);
+      count_q <= time_count;
+      sync_accept_q <= sync_accept;
     end
   end
+
+  // Count step of this cycle, not given by a sync
+  assign count_step = (time_count != count_q) && !sync_accept_q;
 
   for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
     a_commit_when_pending :
     assert property (@(posedge clk) disable iff (!checking) ctrl_lane_commit[block] |-> $past(
         pending_q[block]
+    ));
+    // An offer opens only in the cycle after such a step, because a lane
+    // takes the step before the offer as the start of the commit
+    a_commit_offer_opens_at_slot :
+    assert property (@(posedge clk) disable iff (!checking) $rose(
+        ctrl_lane_commit[block]
+    ) |-> $past(
+        count_step
     ));
     a_commit_offer_ends :
     assert property (@(posedge clk) disable iff (!checking)

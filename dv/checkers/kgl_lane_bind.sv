@@ -9,6 +9,7 @@ bind kgl_lane kgl_lane_chk u_kgl_lane_chk (
     .lane_build_hit       (lane_build_hit),
     .lane_ctrl_state      (lane_ctrl_state),
     .lane_ctrl_events     (lane_ctrl_events),
+    .ctrl_lane_commit     (ctrl_lane_commit),
     .lane_ctrl_commit_ack (lane_ctrl_commit_ack),
     .lane_ctrl_apply      (lane_ctrl_apply),
     .lane_ctrl_idle       (lane_ctrl_idle),

@@ -10,6 +10,7 @@ module kgl_lane_chk
     input kgl_hit_t lane_build_hit,
     input kgl_block_state_e lane_ctrl_state,
     input kgl_lane_events_t lane_ctrl_events,
+    input logic ctrl_lane_commit,
     input logic lane_ctrl_commit_ack,
     input logic lane_ctrl_apply,
     input logic lane_ctrl_idle,
@@ -73,6 +74,15 @@ module kgl_lane_chk
       count_valid_q && (ctrl_lane_time_count != count_q) |-> ctrl_lane_time_step);
   a_step_strobe_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ctrl_lane_time_step));
+
+  // The lane takes the step before a new offer as the start of the commit,
+  // so an offer may open only in the cycle after the step strobe
+  a_commit_offer_after_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      ctrl_lane_commit
+  ) |-> $past(
+      ctrl_lane_time_step
+  ));
 
   // Hits of one lane leave in strictly increasing time
   a_time_increasing :

@@ -122,6 +122,7 @@ module kgl_ctrl
   kgl_count_t time_frame_count;
   logic [31:0] time_frame_number;
   logic [31:0] time_frame_number_next;
+  logic time_commit_slot;
   logic time_commit_window;
   logic time_egress_apply;
 
@@ -235,6 +236,7 @@ module kgl_ctrl
       .time_frame_count      (time_frame_count),
       .time_frame_number     (time_frame_number),
       .time_frame_number_next(time_frame_number_next),
+      .time_commit_slot      (time_commit_slot),
       .time_commit_window    (time_commit_window),
       .time_egress_apply     (time_egress_apply)
   );
@@ -256,6 +258,7 @@ module kgl_ctrl
         .apb_block_wdata          (apb_regs_wdata),
         .block_apb_data           (block_apb_data[block]),
         .regs_block_commit_set    (regs_blocks_commit_set[block]),
+        .time_block_commit_slot   (time_commit_slot),
         .time_block_commit_window (time_commit_window),
         .ctrl_lane_commit         (ctrl_lane_commit[block]),
         .lane_ctrl_commit_ack     (lane_ctrl_commit_ack[block]),

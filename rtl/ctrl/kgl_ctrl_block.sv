@@ -21,6 +21,7 @@ module kgl_ctrl_block
 
     // Commit sequence
     input  logic regs_block_commit_set,
+    input  logic time_block_commit_slot,
     input  logic time_block_commit_window,
     output logic ctrl_lane_commit,
     input  logic lane_ctrl_commit_ack,
@@ -296,8 +297,13 @@ module kgl_ctrl_block
       end else if (lane_ctrl_apply) begin
         in_progress_q <= 1'b0;
       end
-      commit_q <= pending_q && !lane_ctrl_commit_ack && time_block_commit_window;
-      clear_q  <= lane_ctrl_apply;
+
+      // The offer opens only at a slot. A commit written inside an open window
+      // waits for the next slot, because the lane dates the offer by the last
+      // count step.
+      commit_q <= pending_q && !lane_ctrl_commit_ack &&
+          (time_block_commit_slot || (commit_q && time_block_commit_window));
+      clear_q <= lane_ctrl_apply;
     end
   end
 

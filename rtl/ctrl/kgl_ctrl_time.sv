@@ -25,6 +25,7 @@ module kgl_ctrl_time
     output kgl_count_t time_frame_count,
     output logic [31:0] time_frame_number,
     output logic [31:0] time_frame_number_next,
+    output logic time_commit_slot,
     output logic time_commit_window,
     output logic time_egress_apply
 );
@@ -191,6 +192,7 @@ module kgl_ctrl_time
     end
   end
 
+  assign time_commit_slot   = commit_slot;
   assign time_commit_window = commit_slot || window_left_q != '0;
   assign time_egress_apply  = boundary_q || !regs_time_run;
 
