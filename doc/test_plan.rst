@@ -188,8 +188,7 @@ Tests
        mid-drain and, once the block is idle again, reads of ``COMMIT``,
        ``BLK_STATUS``, ``DRAIN_LOSS``, ``PILEUP`` and ``DEAD_TIME``, each
        compared with the model. A second pulse after each apply checks the
-       new baseline. It fails in the rounds whose tag 0 is not in phase 0
-       (known issue).
+       new baseline.
      -
    * - ``kgl_top_pairs``
      - 16, 14, 128
@@ -343,8 +342,7 @@ Tests
    * - ``kgl_top_overload_unsynced``
      - 16, 14, 128
      - ``kgl_top_overload`` without its sync (``+unsynced``), so the commit
-       of the changed block meets its lane in the phase that reset left. It
-       fails (known issue).
+       of the changed block meets its lane in the phase that reset left.
      -
    * - ``kgl_top_late``
      - 32, 16, 512

@@ -152,12 +152,6 @@ built yet.
   the specification's pulse-pair resolution of 8 instants (6 measured with
   the generator's pulse). Its counters equal the model's, but its accounting
   identity against injected pulses cannot hold and is not checked.
-- A commit to a locked, running block before any sync has been accepted
-  since reset (time base phase not aligned to the lane tags) differs from
-  the model: `BLK_STATUS` shows the drain about 5 instants later, and the
-  block's hits after the apply differ in energy by a few LSB. It was seen
-  with the stimulus of `tb_kgl_top_overload` without its sync, on the
-  default build. No test in the suite runs that case.
 - `kgl_ctrl` takes about 10,000 cells per block (167,239 at 16 blocks), nearly
   all of it per-block settings, counters and frame-mark captures in flops.
   They were not moved into register files, because the apply copies every
