@@ -179,18 +179,24 @@ built yet.
   (commit 6ec8af6, before the lane and buffer changes).
 - Eight coverage exclusions stand for branches that end in `return`, which
   Verilator 5.052 never counts (`dv/tests/cases/verilator_return_coverage.sv`).
-- A few lane cases around a relock are defined by the specification but not
-  run by any test: `CTRL.RUN` changing during a relocked drain by the time
-  base (the model counts the relocked instants by their own run bit, the lane
-  counts steps), a relock whose instants are out of phase with the time base,
-  where the model still processes the instant whose last sample comes at or
-  after the apply and the lane drops it (an arrival there would differ in
-  `DRAIN_LOSS`), and a second pending commit taken at the first start after
-  a drain by instants.
-- `DELAY_LINE_DROPS` is compared with the model only where no copy falls due
-  within about a sample of a new single. At equal times the chip drops one or
-  two more singles than the model when the line is full, because the
-  specification does not fix the progress at the moment a single is copied,
-  and the model frees copies up to its own progress, which can be later than
-  the single being copied. `kgl_top_coinc_loss` keeps its trains away from
-  that case.
+- `kgl_top_reconfig` commits while block 5's singles wait in the buffer,
+  at an instant drawn from the seed. When the coincidence unit starts to
+  hold the merge depends on the traffic, and on seed 4 (not in the suite) it
+  comes only after the apply, so the singles are held by the merge horizon
+  alone. No port shows the hold, so the test does not check it.
+- `kgl_top_commit_phase` starts every commit at a time base step with
+  `FRAME_PERIOD` 0. Commits started at a frame boundary are run by
+  `kgl_top_reconfig` and `kgl_top_relock` at one lane phase only.
+- The C model follows the delay line rule only while the merge runs. With
+  the merge held (`kgl_top_overload` only), its progress keeps moving, so a
+  copy can leave its line ahead of a single released later. No test fills
+  the delay line with the merge held.
+- In a drain by instants whose lane locks again before cycle t0(D) + 126,
+  the model applies after the lane's last drain instant (cycle t0(D) + 124
+  to t0(D) + 127) instead of in t0(D) + 126. Only a settings write or a
+  `COMMIT` read in those cycles could show it, and no test makes one. A tag
+  error inside the instant that the clear drops, and a lock lost again
+  between such a relock and the clear, are run by no test.
+- The lane assumes that no sync is accepted in the 18 cycles before a drain
+  that a lost lock starts. The specification does not forbid it, and no test
+  runs it.
