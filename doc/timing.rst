@@ -375,6 +375,16 @@ runtime is that of the flow alone, with ``NUM_CORES=4`` on a shared machine.
      - 10.3
      - 138 min
      - pass
+   * - ``kgl_blockbuild``
+     - 31,458
+     - all
+     - 0
+     - 111.7
+     - 26.4
+     - 283.4
+     - 20.7
+     - 114 min
+     - pass
 
 The ``kgl_egress`` row is from commit 4778814, whose egress RTL is the
 current one. The first layout of the unit (commit 7c889a0) missed hold at the
@@ -390,6 +400,20 @@ same macro's read address (10.3 ps), and the run took 138 minutes and
 changed since (the buffer charge now lasts until the release), so its row is
 not from the current RTL.
 
+The ``kgl_blockbuild`` row is from commit f098847, whose block builder RTL
+is the current one, with ``NUM_CORES=5`` on a shared machine, and its peak
+memory was 14.2 GB. Its first run on that RTL stopped in detailed placement
+on three buffers that the resizer had put into a sliver of rows between two
+position table macros, 4.47 um apart with a 2 um halo on each side.
+``syn/config.mk`` now cuts rows 3 um around every macro
+(``MACRO_ROWS_HALO_X`` and ``_Y``), one more than the placement halo, and the
+second run passed. Its worst setup path at the slow corner runs straight
+through the unit (``lane_build_hit_valid[0]`` to ``build_ctrl_idle``, 5
+cells), and the tightest hold path at the fast corner is a table write
+register into the write data of a calibration macro (20.7 ps). ``kgl_merge``
+has no macro, so the row cut does not change its layout. ``kgl_egress`` was
+laid out with rows cut 2 um around its macros.
+
 In ``kgl_merge`` the worst setup path at both corners is the horizon
 compare (``ctrl_merge_horizon[1]`` to ``horizon_before_q[47]``, 11 cells).
 In ``kgl_admit`` it is the horizon into the buffer's next pointers
@@ -399,8 +423,9 @@ macro in ``kgl_admit`` (9.6 ps at BC) and the removal check of ``rst_n``.
 The detailed router took about 50 minutes of each run, and the peak memory
 was 5.0 GB for ``kgl_merge`` and 7.1 GB for ``kgl_admit``.
 
-``make pnr-reset`` passes on the ``kgl_merge`` layout and on the
-``kgl_egress`` layout of commit 4778814. Every control output of the routed
+``make pnr-reset`` passes on the ``kgl_merge`` layout, on the
+``kgl_egress`` layout of commit 4778814 and on the ``kgl_blockbuild``
+layout of commit f098847. Every control output of the routed
 netlist is known at each of the 4 cycles in reset and the 32 cycles after
 it.
 
@@ -684,6 +709,13 @@ column.
      - 19,085
      - 4
      - 465.9
+   * - ``kgl_coinc``
+     - c56f52e
+     - 151,745
+     - 20,487.0
+     - 19,185
+     - 4
+     - 415.3
    * - ``kgl_egress``
      - 2ce43ae
      - 18,372
@@ -712,6 +744,22 @@ column.
      - 31,359
      - 0
      - 613.0
+   * - ``kgl_ctrl``
+     - 75063d3
+     - 167,809
+     - 23,807.4
+     - 31,326
+     - 0
+     - 612.0
+
+The ``kgl_coinc`` row of c56f52e has the delay line written as an original
+leaves the two-way merge, and its worst path is an input path
+(``merge_coinc_progress[52]`` through the copy-due compare to the input skid
+of ``u_delayed``). The ``kgl_ctrl`` row of 75063d3 has the commit offer that
+opens only at a slot. The lane with the dead-time line of a drain by the time
+base (commit ed26f73), synthesized with ``SYN_SAMPLE_WIDTH=16``, has 49,900
+cells, 8,239 flops and a worst setup slack of 504.7 ps, on an input path. The
+one-gate change of the lane's lock logic in 5446d20 came after that run.
 
 The worst paths on the newest commit of each unit are these.
 
