@@ -108,7 +108,9 @@ themselves.
      - ``make pnr`` runs unit by unit from a 4-block configuration and
        ``make synth`` times the full chip.
      - ``make synth-unit`` for every unit and ``make synth`` of the full
-       chip; ``make pnr`` is planned
+       chip; ``make pnr`` of ``kgl_merge``, ``kgl_admit``, ``kgl_egress``
+       and ``kgl_blockbuild``, while ``kgl_lane``, ``kgl_ctrl`` and
+       ``kgl_coinc`` are not laid out yet
    * - R1
      - A pulse late in busy (38 of H = 40, m = 32, d = 4) does not extend
        busy, and the next pulse at 44 opens a hit whose pick still contains
