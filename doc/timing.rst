@@ -327,10 +327,11 @@ Routed units
 ^^^^^^^^^^^^
 
 ``make pnr PNR_UNITS=<unit>`` at 4 blocks, 12-bit samples and a merge depth
-of 64 on commit 7c889a0 gives the following. The RTL of these units is the
-same on 8f3d9ce. Cells are counted on the routed
-netlist without the physical-only cells (tap, fill and decap), and the
-runtime is that of the flow alone, with ``NUM_CORES=4`` on a shared machine.
+of 64 gives the following. The ``kgl_merge`` row is from commit 7c889a0,
+whose merge RTL is the current one, and the commits of the other rows are
+given below. Cells are counted on the routed netlist without the
+physical-only cells (tap, fill and decap), and the runtime is that of the
+flow alone, on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -356,14 +357,14 @@ runtime is that of the flow alone, with ``NUM_CORES=4`` on a shared machine.
      - 68 min
      - pass
    * - ``kgl_admit``
-     - 18,623
+     - 18,923
      - all
      - 0
-     - 166.5
-     - 34.7
-     - 752.9
-     - 9.6
-     - 70 min
+     - 184.8
+     - 45.7
+     - 769.0
+     - 20.4
+     - 81 min
      - pass
    * - ``kgl_egress``
      - 26,936
@@ -395,10 +396,8 @@ than the estimates that CTS and global route repair against, so
 ``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 20 ps for every layout.
 With it the tightest hold path at the fast corner is a read pointer into the
 same macro's read address (10.3 ps), and the run took 138 minutes and
-10.4 GB on a machine under a load of about 20. The ``kgl_merge`` and
-``kgl_admit`` rows were laid out without the margin, and ``kgl_admit`` has
-changed since (the buffer charge now lasts until the release), so its row is
-not from the current RTL.
+10.4 GB on a machine under a load of about 20. The ``kgl_merge`` row was
+laid out without the margin.
 
 The ``kgl_blockbuild`` row is from commit f098847, whose block builder RTL
 is the current one, with ``NUM_CORES=5`` on a shared machine, and its peak
@@ -414,18 +413,24 @@ register into the write data of a calibration macro (20.7 ps). ``kgl_merge``
 has no macro, so the row cut does not change its layout. ``kgl_egress`` was
 laid out with rows cut 2 um around its macros.
 
+The ``kgl_admit`` row is from commit f098847 as well, with the buffer charge
+that lasts until the release, the hold margin and the row cut, run with
+``NUM_CORES=3`` beside other builds. Its peak memory was 6.8 GB. The worst
+setup path at the slow corner is the horizon into the buffer's second-head
+register (``ctrl_admit_horizon[25]`` to ``u_buffer/second_q[70]``, 17
+cells), and the tightest hold path at the fast corner is a register into the
+write data of the singles macro (20.4 ps). Its layout of commit 7c889a0, on
+the earlier RTL and without the margin, had WC +166.5 / +34.7 ps and BC
++752.9 / +9.6 ps.
+
 In ``kgl_merge`` the worst setup path at both corners is the horizon
 compare (``ctrl_merge_horizon[1]`` to ``horizon_before_q[47]``, 11 cells).
-In ``kgl_admit`` it is the horizon into the buffer's next pointers
-(``ctrl_admit_horizon[33]`` to ``u_buffer/next_q[321]``, 16 cells). The
-tightest hold paths are a register into the write data of the singles
-macro in ``kgl_admit`` (9.6 ps at BC) and the removal check of ``rst_n``.
-The detailed router took about 50 minutes of each run, and the peak memory
-was 5.0 GB for ``kgl_merge`` and 7.1 GB for ``kgl_admit``.
+Its tightest hold path is the removal check of ``rst_n``. The detailed
+router took about 50 minutes, and the peak memory was 5.0 GB.
 
 ``make pnr-reset`` passes on the ``kgl_merge`` layout, on the
-``kgl_egress`` layout of commit 4778814 and on the ``kgl_blockbuild``
-layout of commit f098847. Every control output of the routed
+``kgl_egress`` layout of commit 4778814 and on the ``kgl_blockbuild`` and
+``kgl_admit`` layouts of commit f098847. Every control output of the routed
 netlist is known at each of the 4 cycles in reset and the 32 cycles after
 it.
 
@@ -1050,15 +1055,15 @@ under Running, and at 16 blocks the same path has 613.0 ps.
 Not yet run
 -----------
 
-- ``make pnr`` has passed on ``kgl_merge``, ``kgl_admit`` and
-  ``kgl_egress`` only, and ``kgl_admit`` has changed since its layout.
-  ``kgl_blockbuild``, ``kgl_lane``, ``kgl_ctrl`` and ``kgl_coinc`` have not
-  completed a layout.
+- ``make pnr`` has passed on ``kgl_merge``, ``kgl_admit``, ``kgl_egress``
+  and ``kgl_blockbuild`` only. ``kgl_lane``, ``kgl_ctrl`` and ``kgl_coinc``
+  have not been laid out, and ``kgl_egress`` ran before the row cut around
+  macros.
 - ``make gate-test`` passed on commit 0b1dde8 (355 s). It covers one test on one seed at one build,
   and only the synthesized netlist. No routed netlist of
   ``kgl_top`` exists, because the chip is laid out unit by unit.
-- The reset check from X has run on the routed ``kgl_merge`` and
-  ``kgl_egress`` only. The other units have been checked on their
+- The reset check from X has run on the routed ``kgl_merge``,
+  ``kgl_egress``, ``kgl_blockbuild`` and ``kgl_admit`` only. The other units have been checked on their
   synthesized netlists.
 - Synthesis is timed at the slow corner only. The fast corner and hold are
   checked only in the layout runs.
