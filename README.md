@@ -110,16 +110,16 @@ names an earlier commit.
 | target 3, largest deviation of a block's snapshot share from its weight's share, at least 1,000 snapshots per block | within 5% | 0.05% (one block at weight 3, fifteen at 2), 0.31% (weights 1 to 8) | `make target3` |
 | target 4, other blocks' singles and coincidences that differ from the run without the flood (20.15 M triggers/s, 200,000 instants) | 0 | 0 of 12,038 singles, 3,508 prompt and 1,362 delayed records | `make target4` |
 | pulse-pair spacing at which every pair gives two arrivals, generator pulse shape | the specification's R is 8 instants | 6 instants (ratios 1:1 and 4:1), 5 (1:4) | `tb_kgl_lane` case `pair_spacing` |
-| proofs of order, ownership, release once, coincidence policies and coincidence priority (FIFO, skid, arbiter, admission, merge, prompt and delayed windows, egress) | proofs at small sizes, depth stated | 15 of 15 pass, 6 by k-induction and 9 bounded at depths 11 to 21 (see `doc/test_plan.rst`) | `make formal` |
+| proofs of order, ownership, release once, coincidence policies and coincidence priority (FIFO, skid, arbiter, admission, merge, prompt and delayed windows, egress) | proofs at small sizes, depth stated | 15 of 15 pass, 6 by k-induction and 9 bounded at depths 11 to 21 (see `doc/test_plan.rst`), on commit 220f668 | `make formal` |
 | RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.6% of lines (3,086 of 3,098), 99.0% of branches (1,012 of 1,022), on commit 6cdfa1d | `make coverage` |
 | test plan cover points hit | every one | 55 of 55, same run | `make coverage` |
 | loss counters made to count by a top-level test against the model | every one | every per-block and coincidence loss counter except `LATE_DROP`, which no legal setting can make count (`kgl_top_late` checks it stays 0 and `kgl_admit_chk` asserts it) | `make test` |
-| planted faults | 30 drawn, all caught or proved equal, at most two waived | 26 caught, 4 proved equivalent, 0 survive, 0 not run, none waived, on commit 6cdfa1d | `make mutants` |
-| `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | aim of 30 minutes | 31.3 min with 80 tests passed, 0 failed, on commit 6cdfa1d beside a gate-level build (26.2 min on 9618cb2 beside a synthesis, see `doc/test_plan.rst`) | `.ci/run` |
-| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before the frame timer and lane dead-time changes of `kgl_ctrl` and `kgl_lane`. The current lane at 16 bits: +509.7 ps (commit 569efb3). See `doc/timing.rst` | `make synth-unit` |
+| planted faults | 30 drawn, all caught or proved equal, at most two waived | 26 caught, 4 proved equivalent, 0 survive, 0 not run, none waived, on commit 220f668 | `make mutants` |
+| `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | aim of 30 minutes | 47.7 min with lint 97 clean, 91 tests passed and 0 failed, elab 39 clean, on commit 220f668 beside two unit layouts, a gate-level build and a full-chip synthesis. That run failed in `make coverage` on one coverage exclusion whose lines had moved, fixed in 3ded1bc (31.3 min and 80 tests on 6cdfa1d, see `doc/test_plan.rst`) | `.ci/run` |
+| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before later changes of `kgl_ctrl`, `kgl_lane` and `kgl_coinc`. On RTL equal to the current one, except a one-gate change of the lane's lock logic: `kgl_coinc` at 16 blocks +415.3 ps, `kgl_ctrl` at 16 blocks +612.0 ps, the lane at 16 bits +504.7 ps. See `doc/timing.rst` | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +390.1 ps, no failing endpoint, 1,173,531 cells, on commit 8f3d9ce | `make synth` |
-| routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge`: all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit`: all, 0, WC +166.5 / +34.7 ps, BC +752.9 / +9.6 ps. `kgl_egress` (commit 4778814, with the 20 ps hold margin): all, 0, WC +333.9 / +35.2 ps, BC +835.6 / +10.3 ps. `kgl_merge` and `kgl_admit` on commit 7c889a0, and `kgl_admit` has changed since. Other units not laid out | `make pnr` |
-| routed `kgl_merge` and `kgl_egress` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it (`kgl_merge`: layout of commit 7c889a0 with the single-unit bench of 829f788; `kgl_egress`: layout of commit 4778814) | `make pnr-reset` |
+| routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge` (commit 7c889a0): all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit` (commit f098847): all, 0, WC +184.8 / +45.7 ps, BC +769.0 / +20.4 ps. `kgl_egress` (commit 4778814): all, 0, WC +333.9 / +35.2 ps, BC +835.6 / +10.3 ps. `kgl_blockbuild` (commit f098847): all, 0, WC +111.7 / +26.4 ps, BC +283.4 / +20.7 ps. The RTL of these four units is the current one. `kgl_lane`, `kgl_ctrl` and `kgl_coinc` not laid out | `make pnr` |
+| routed `kgl_merge`, `kgl_egress`, `kgl_blockbuild` and `kgl_admit` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it (`kgl_merge`: layout of commit 7c889a0 with the single-unit bench of 829f788; `kgl_egress`: layout of commit 4778814; `kgl_blockbuild` and `kgl_admit`: layouts of commit f098847) | `make pnr-reset` |
 | synthesized netlists of the seven units at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every control output known after reset | 7 of 7 pass, on commit 6ec8af6 (routed netlists of the other units not yet made) | `make pnr-reset PNR_DIR=build/syn PNR_RESET_STEM=1_2_yosys` |
 | synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every output known after reset | every output known in every cycle of reset and the 32 after it (85 s), on commit 6ec8af6 | `make gate-reset` |
 | synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, chain test of that size (`kgl_top_sweep_small`) on seed 1 in Verilator | passes one top-level test | passes in full, same stream as the RTL run (59 singles, 22 prompt, 7 frame marks), 355 s wall time, on commit 0b1dde8 (first passed on the RTL of 4778814) | `make gate-test` |
@@ -158,25 +158,28 @@ built yet.
   setting of a block and a frame boundary captures every counter in one
   cycle, which a RAM port cannot do without a change of the specification.
 - `make synth` of the full chip was last run on commit 8f3d9ce, before the
-  lane's start-step commit decision and the buffer charge change, and meets
-  timing at the slow corner only. The two changed units meet it on their
-  own (`kgl_lane` at 16 bits +509.7 ps, `kgl_admit` at 16 blocks +304.0 ps). Hold and the fast corner are
+  lane's start-step commit decision and dead-time line, the buffer charge
+  change, the delay line write at the two-way merge and the commit offer at
+  a slot, and meets timing at the slow corner only. The changed units meet
+  it on their own (see Measured results). A run on the current RTL was
+  started and stopped unfinished, to leave memory to the layouts. Hold and the fast corner are
   timed only in the unit layouts. The hierarchy is kept, but slang gives
   every instance a module of its own, so the 16 lanes are synthesized one by
   one rather than once.
-- `make pnr` has passed on `kgl_merge`, `kgl_admit` and `kgl_egress` only,
-  and `kgl_admit` has changed since its layout (a buffer charge now lasts
-  until the release). The layout of `kgl_blockbuild` has not finished, and
-  `kgl_lane`, `kgl_ctrl` and `kgl_coinc` (each past 40,000 cells even at the
-  reduced build) have not been started. The `kgl_egress` layout ran with the
-  20 ps hold margin that `syn/config.mk` now sets, and the others without it.
+- `make pnr` has passed on `kgl_merge`, `kgl_admit`, `kgl_egress` and
+  `kgl_blockbuild` only. `kgl_lane`, `kgl_ctrl` and `kgl_coinc` (each past
+  40,000 cells even at the reduced build) have not been started. The
+  `kgl_merge` layout ran without the 20 ps hold margin that `syn/config.mk`
+  now sets, and the `kgl_egress` layout with rows cut 2 um around its macros
+  rather than the 3 um that `syn/config.mk` now sets (see `doc/timing.rst`).
 - `make gate-test` runs one top-level test (the chain test at 4 blocks, one
   seed) on the synthesized `kgl_top` only. The netlist is flattened into
   gates from the cells' Liberty functions, with no timing, and the checkers that bind into the units, the block builder's model
   comparison among them, are left out (see `doc/timing.rst`). The
-  reset-from-X check has run on the routed `kgl_merge` and `kgl_egress`
-  only, and on the synthesized netlists of the other units and of `kgl_top`
-  (commit 6ec8af6, before the lane and buffer changes).
+  reset-from-X check has run on the routed `kgl_merge`, `kgl_egress`,
+  `kgl_blockbuild` and `kgl_admit` only, and on the synthesized netlists of
+  the other units and of `kgl_top` (commit 6ec8af6, before the lane and
+  buffer changes).
 - Eight coverage exclusions stand for branches that end in `return`, which
   Verilator 5.052 never counts (`dv/tests/cases/verilator_return_coverage.sv`).
 - `kgl_top_reconfig` commits while block 5's singles wait in the buffer,
