@@ -111,8 +111,8 @@ names an earlier commit.
 | target 4, other blocks' singles and coincidences that differ from the run without the flood (20.15 M triggers/s, 200,000 instants) | 0 | 0 of 12,038 singles, 3,508 prompt and 1,362 delayed records | `make target4` |
 | pulse-pair spacing at which every pair gives two arrivals, generator pulse shape | the specification's R is 8 instants | 6 instants (ratios 1:1 and 4:1), 5 (1:4) | `tb_kgl_lane` case `pair_spacing` |
 | proofs of order, ownership, release once, coincidence policies and coincidence priority (FIFO, skid, arbiter, admission, merge, prompt and delayed windows, egress) | proofs at small sizes, depth stated | 15 of 15 pass, 6 by k-induction and 9 bounded at depths 11 to 21 (see `doc/test_plan.rst`), on commit 220f668 | `make formal` |
-| RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.6% of lines (3,086 of 3,098), 99.0% of branches (1,012 of 1,022), on commit 6cdfa1d | `make coverage` |
-| test plan cover points hit | every one | 55 of 55, same run | `make coverage` |
+| RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.6% of lines (3,110 of 3,122), 99.0% of branches (1,028 of 1,038), on commit 3ded1bc | `make coverage` |
+| test plan cover points hit | every one | 58 of 58, same run | `make coverage` |
 | loss counters made to count by a top-level test against the model | every one | every per-block and coincidence loss counter except `LATE_DROP`, which no legal setting can make count (`kgl_top_late` checks it stays 0 and `kgl_admit_chk` asserts it) | `make test` |
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 26 caught, 4 proved equivalent, 0 survive, 0 not run, none waived, on commit 220f668 | `make mutants` |
 | `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | aim of 30 minutes | 47.7 min with lint 97 clean, 91 tests passed and 0 failed, elab 39 clean, on commit 220f668 beside two unit layouts, a gate-level build and a full-chip synthesis. That run failed in `make coverage` on one coverage exclusion whose lines had moved, fixed in 3ded1bc (31.3 min and 80 tests on 6cdfa1d, see `doc/test_plan.rst`) | `.ci/run` |
