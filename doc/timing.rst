@@ -461,8 +461,12 @@ for the RTL, so no shortened run was needed. Flattening the netlist took
 2.5 minutes and 3.5 GB, Verilator 7.5 minutes and 4.5 GB, and the C++
 build about 2 minutes. On commit 6ec8af6 the target synthesized and
 flattened the current RTL, but both times its Verilator build was started
-it was stopped when the shared machine ran short of memory, so the test
-has not yet run on the current RTL.
+it was stopped when the shared machine ran short of memory. The test then
+passed on commit 0b1dde8 (355 s), and on commit f86719d, with the lane,
+control and coincidence changes of that commit, it passed again with the
+same stream in 580 s beside two layouts and a CI run. The whole target took
+65 minutes there, 25 of them for the Verilator build, and ``make
+gate-reset`` passed on the same netlist.
 
 Full chip
 ^^^^^^^^^
@@ -1059,7 +1063,7 @@ Not yet run
   and ``kgl_blockbuild`` only. ``kgl_lane``, ``kgl_ctrl`` and ``kgl_coinc``
   have not been laid out, and ``kgl_egress`` ran before the row cut around
   macros.
-- ``make gate-test`` passed on commit 0b1dde8 (355 s). It covers one test on one seed at one build,
+- ``make gate-test`` passed on commit f86719d (580 s). It covers one test on one seed at one build,
   and only the synthesized netlist. No routed netlist of
   ``kgl_top`` exists, because the chip is laid out unit by unit.
 - The reset check from X has run on the routed ``kgl_merge``,

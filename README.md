@@ -121,8 +121,8 @@ names an earlier commit.
 | routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge` (commit 7c889a0): all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit` (commit f098847): all, 0, WC +184.8 / +45.7 ps, BC +769.0 / +20.4 ps. `kgl_egress` (commit 4778814): all, 0, WC +333.9 / +35.2 ps, BC +835.6 / +10.3 ps. `kgl_blockbuild` (commit f098847): all, 0, WC +111.7 / +26.4 ps, BC +283.4 / +20.7 ps. The RTL of these four units is the current one. `kgl_lane`, `kgl_ctrl` and `kgl_coinc` not laid out | `make pnr` |
 | routed `kgl_merge`, `kgl_egress`, `kgl_blockbuild` and `kgl_admit` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it (`kgl_merge`: layout of commit 7c889a0 with the single-unit bench of 829f788; `kgl_egress`: layout of commit 4778814; `kgl_blockbuild` and `kgl_admit`: layouts of commit f098847) | `make pnr-reset` |
 | synthesized netlists of the seven units at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every control output known after reset | 7 of 7 pass, on commit 6ec8af6 (routed netlists of the other units not yet made) | `make pnr-reset PNR_DIR=build/syn PNR_RESET_STEM=1_2_yosys` |
-| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every output known after reset | every output known in every cycle of reset and the 32 after it (85 s), on commit 6ec8af6 | `make gate-reset` |
-| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, chain test of that size (`kgl_top_sweep_small`) on seed 1 in Verilator | passes one top-level test | passes in full, same stream as the RTL run (59 singles, 22 prompt, 7 frame marks), 355 s wall time, on commit 0b1dde8 (first passed on the RTL of 4778814) | `make gate-test` |
+| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every output known after reset | every output known in every cycle of reset and the 32 after it, on commit f86719d (first passed on 6ec8af6) | `make gate-reset` |
+| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, chain test of that size (`kgl_top_sweep_small`) on seed 1 in Verilator | passes one top-level test | passes in full, same stream as the RTL run (59 singles, 22 prompt, 7 frame marks), 580 s wall time, on commit f86719d (first passed on the RTL of 4778814) | `make gate-test` |
 
 ## Known issues
 
@@ -178,8 +178,8 @@ built yet.
   comparison among them, are left out (see `doc/timing.rst`). The
   reset-from-X check has run on the routed `kgl_merge`, `kgl_egress`,
   `kgl_blockbuild` and `kgl_admit` only, and on the synthesized netlists of
-  the other units and of `kgl_top` (commit 6ec8af6, before the lane and
-  buffer changes).
+  the other units (commit 6ec8af6, before the lane and buffer changes) and
+  of `kgl_top` (commit f86719d).
 - Eight coverage exclusions stand for branches that end in `return`, which
   Verilator 5.052 never counts (`dv/tests/cases/verilator_return_coverage.sv`).
 - `kgl_top_reconfig` commits while block 5's singles wait in the buffer,
