@@ -190,7 +190,7 @@ themselves.
        the phase of the lane's tag-0 cycles, before the first sync as after
        it.
      - ``tb_kgl_top_commit_phase`` (every phase without a sync, and a
-       skewed lane after one) and ``tb_kgl_top_overload_unsynced``, *failing*
+       skewed lane after one) and ``tb_kgl_top_overload_unsynced``
    * - R10
      - With the delay line full and a copy falling due within a sample of a
        new single, the chip dropped one more single than the model, because
