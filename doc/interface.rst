@@ -1240,7 +1240,9 @@ whether it is taken. In idle or busy it is taken, and otherwise it stays pending
 next start. When the lane locked again after instant ``n - 5``, the commit is
 not taken either and stays pending. An idle block then drains at instants ``n`` to ``n + 31``. A busy
 block finishes its hit under the old settings and drains at instants
-``a + Heff`` to ``a + Heff + 31``. The apply falls between the last drain
+``a + Heff`` to ``a + Heff + 31``. Idle and busy here are the state at
+instant ``n`` itself, so a block whose hit was open at ``n - 5`` and ended
+before ``n`` drains from ``n``. The apply falls between the last drain
 instant and the next one, so the instant after the drain is the first instant
 after the clear.
 

@@ -92,10 +92,10 @@ time of the later single, so the rest of the stream is still compared.
 Singles-list packets must match per block and in order, where an entry
 the chip dropped is skipped. Frame marks are checked for their structure and
 rising numbers, and each mark's number must be one of the model's boundaries
-(numbers the chip merged are skipped). The boundary time and the counts in a
-mark are not compared. The time differs from the model by one sample in some
-runs, because the specification does not say which instant of the run-bit
-write starts the frame count. Packets of different classes may come in any order.
+(numbers the chip merged are skipped) with that boundary's time. The counts
+in a mark are not compared there, because the model does not predict them
+(``kgl_top_commit_frame`` checks them where the specification fixes them).
+Packets of different classes may come in any order.
 
 Counters read at the end of a run must equal the model's, with these
 exceptions. Where the model marks a block's buffer split as uncertain, only
@@ -189,6 +189,39 @@ Tests
        ``BLK_STATUS``, ``DRAIN_LOSS``, ``PILEUP`` and ``DEAD_TIME``, each
        compared with the model. A second pulse after each apply checks the
        new baseline.
+     -
+   * - ``kgl_top_commit_frame``
+     - 16, 14, 128
+     - Commits that start at frame boundaries (every 320 instants) to
+       blocks 8 to 11, whose lanes are skewed by 0 to 3 cycles, so their tag
+       0 falls in a different phase of the time base on each block. One
+       round runs from reset without a sync and one after a sync, with
+       Poisson singles on the other blocks. In each round 11 commits of new
+       hold-off, baseline and channel gains complete 401, 5 to 1 cycles
+       before a boundary step, in the step cycle and 1 to 4 cycles after it.
+       On every tested block hand-placed pulses come before the write, on
+       the deciding instant that a start at the wrong step would have (the
+       first step after the early write, or the boundary that a write in or
+       after the step cycle misses), near the deciding instant ``n`` (30,
+       27, 6, 5 and 1 instants before it, on it and one after, or none), and
+       after the apply. With a hold-off of 24, the hit of the pulse 27
+       instants before ``n`` ends at ``n - 3``, after the commit has reached
+       the lane, and the drain must still start at ``n``. The test computes
+       from the specification the start step, ``n`` of each block and the
+       first drain instant, and checks in the model the pending bit from the
+       cycle after the write, the first drain instant to the cycle, the apply
+       between the last drain instant and the next one with the pending bit
+       clearing there, the drain losses and pile-ups, and ``FRAME_NUMBER``
+       at every step. The chip is compared with the model through ``FRAME_NUMBER`` read
+       across the boundary, ``COMMIT`` and ``STATUS`` bit 1 after the write,
+       ``BLK_STATUS`` a frame before a late start, in mid-drain and in
+       settle, the counters of the tested blocks once idle, the hits and
+       singles around every apply, and the stream. Every frame mark must
+       carry the time that the specification gives for its number, counts
+       that never fall, and, at boundaries where the tested blocks have been
+       quiet for 280 instants, their ``ACCEPTED + LOSS``, ``PILEUP`` and
+       ``DEAD_TIME`` as the model has them. The last mark, at a boundary
+       with the whole chip quiet, must equal the counters read at the end.
      -
    * - ``kgl_top_relock_drain``
      - 16, 14, 128

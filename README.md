@@ -187,9 +187,6 @@ built yet.
   hold the merge depends on the traffic, and on seed 4 (not in the suite) it
   comes only after the apply, so the singles are held by the merge horizon
   alone. No port shows the hold, so the test does not check it.
-- `kgl_top_commit_phase` starts every commit at a time base step with
-  `FRAME_PERIOD` 0, so no test runs a commit started at a frame boundary at
-  each of the four lane phases.
 - The C model follows the delay line rule only while the merge runs. With
   the merge held (`kgl_top_overload` only), its progress keeps moving, so a
   copy can leave its line ahead of a single released later. No test fills
