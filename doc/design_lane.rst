@@ -247,16 +247,15 @@ becomes part of its drain.
 
 A drain by the time base counts 32 time base steps, starting with the first
 one after the start step, and pulses ``lane_ctrl_apply`` in the cycle after
-the last one, so the apply comes 128 cycles after the start step. An accepted
-sync restarts the phase, and the drain counts it as a step only when it lands
-in phase 3, where the lane had predicted one anyway. After this apply the
-clear meets the sample that was on the port in the apply cycle. A lane
-enabled by the commit therefore locks on the first valid tag-0 sample from
-the apply cycle on, and the controller must show the new settings in the
+the last one, so without a sync the apply comes 128 cycles after the start
+step. An accepted sync restarts the phase, and the drain counts it as a step
+only when it lands in phase 3, where the lane had predicted one anyway. After
+this apply the clear meets the sample that was on the port in the apply cycle.
+A lane enabled by the commit therefore locks on the first valid tag-0 sample
+from the apply cycle on, and the controller must show the new settings in the
 cycle after the apply, when that sample is at stage 1. The state shows such a
-drain from 19 cycles after its first step, when a marker sent then would
-reach the block stage, so it lines up with the states of the instants around
-it.
+drain from 19 cycles after its first step, when a marker sent then would reach
+the block stage, so it lines up with the states of the instants around it.
 
 A lane that locks again inside a drain by the time base stays in that drain,
 and its instants are drain instants (an arrival among them is a drain loss).
@@ -291,7 +290,15 @@ deciding instant, a busy block that was to drain after its hit, and an error
 inside instant a + Heff that breaks the instant the drain was to start with.
 The steps are counted from the later of the acknowledge and the port cycle of
 the error. The error marker reaches the block stage 18 cycles after that port
-cycle, so the four or five steps in between are taken at once from the phase.
+cycle, so the steps in between are taken at once. Without a sync there are
+four or five of them. A sync accepted in those cycles restarts the phase and
+can leave fewer, so the lane does not derive them from the phase. It keeps
+their number in ``marker_ticks_q``, which goes up with each step and down with
+each step that leaves the step line (see Status and events), and so always
+holds the steps of the last 18 cycles. For example, with a step in port
+cycle P + 1 and a sync accepted in phase 2 in cycle P + 4, the next steps come
+in P + 8, P + 12 and P + 16. A marker from cycle P then finds four steps,
+where the phase at the block stage would give five.
 
 The effective hold-off is formed in two cycles after a configuration change.
 The three candidates (``H``, ``G + L + 1`` and ``m + d + 1``) are registered
@@ -399,7 +406,8 @@ channel 0 is on ``lane_sample``.
      - 19 cycles after the sample that broke the lock was on ``lane_sample``
    * - to drain by the time base
      - none
-     - 18 cycles after the count takes the first value of the drain
+     - 18 cycles after the count takes the value of the first drain step,
+       which a sync accepted after the start step can delay
    * - drain to unlocked, lock lost in a drain by instants from D, at or
        after channel 0 of D + 27
      - none
@@ -453,7 +461,9 @@ port, whatever the 19 cycles between the port and the block stage hold.
   balance is negative and clears it, which raises the dead time to the steps
   so far.
 * A drain started by a tag error marker also takes the steps still in the
-  line, less the ones up to the acknowledge (``skip_ticks_q``).
+  line, less the ones up to the acknowledge (``skip_ticks_q``). Both numbers
+  come from counts of real steps (``marker_ticks_q`` and ``ack_ticks_q``), so
+  they hold whatever syncs were accepted in those cycles.
 
 The apply leaves the line with the port cycle it happened in
 (``step_block.apply``), so steps and tag errors from after the apply are not

@@ -24,7 +24,9 @@ module kgl_hitdet_chk
     input logic apply_q,
     input logic apply_timed_q,
     input logic signed [BALANCE_W-1:0] balance_q,
-    input logic [OWED_W-1:0] dead_owed_q
+    input logic [OWED_W-1:0] dead_owed_q,
+    input logic tick,
+    input logic [TICK_SINCE_W-1:0] marker_ticks_q
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -47,6 +49,7 @@ module kgl_hitdet_chk
   logic [1:0] heff_ready_q;
   logic [SINCE_W-1:0] since_apply_q;
   logic timed_apply_seen_q;
+  logic [MARKER_STAGE-1:0] tick_history_q;
   kgl_lane_token_t token_unused;
   kgl_lane_cfg_t cfg_unused;
 
@@ -120,6 +123,15 @@ module kgl_hitdet_chk
     end
   end
 
+  // Steps of the last 18 cycles, the port cycles a marker drain looks back on
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_history_q <= '0;
+    end else begin
+      tick_history_q <= {tick_history_q[MARKER_STAGE-2:0], tick};
+    end
+  end
+
   // Every arrival has exactly one outcome
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) run_arrival |-> $onehot(
@@ -163,6 +175,12 @@ module kgl_hitdet_chk
       balance_q >= -BALANCE_LIMIT && balance_q <= BALANCE_LIMIT);
   a_owed_bound :
   assert property (@(posedge clk) disable iff (!rst_n) dead_owed_q < OWED_W'(OWED_LIMIT));
+
+  // A drain started by a marker takes every step since the marker's port
+  // cycle, however a sync has moved them
+  a_marker_ticks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marker_ticks_q == TICK_SINCE_W'($countones(tick_history_q)));
 
   // One block event per cycle, and the end of settle never meets a step
   a_step_or_marker :

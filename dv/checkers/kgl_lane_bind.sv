@@ -38,7 +38,9 @@ bind kgl_hitdet kgl_hitdet_chk u_kgl_hitdet_chk (
     .apply_q                  (apply_q),
     .apply_timed_q            (apply_timed_q),
     .balance_q                (balance_q),
-    .dead_owed_q              (dead_owed_q)
+    .dead_owed_q              (dead_owed_q),
+    .tick                     (tick),
+    .marker_ticks_q           (marker_ticks_q)
 );
 
 bind kgl_mwd kgl_mwd_chk u_kgl_mwd_chk (

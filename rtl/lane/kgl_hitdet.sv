@@ -153,7 +153,7 @@ module kgl_hitdet
   logic [1:0] tick_past_q;
   logic [1:0] run_past_q;
   logic [TICK_SINCE_W-1:0] ack_ticks_q;
-  logic [TICK_SINCE_W-1:0] marker_ticks;
+  logic [TICK_SINCE_W-1:0] marker_ticks_q;
   logic [TICK_SINCE_W-1:0] start_ticks;
 
   // Steps of a drain by the time base, lined up with the block stage
@@ -358,21 +358,6 @@ module kgl_hitdet
 
   assign tick = tick_phase == '0;
 
-  // Steps since the port cycle of the marker at the block stage, with the
-  // latest one a given number of cycles ago
-  function automatic logic [TICK_SINCE_W-1:0] steps_since_marker(input int unsigned latest);
-    return TICK_SINCE_W'((MARKER_STAGE - latest) / INSTANT_CYCLES + 1);
-  endfunction
-
-  always_comb begin
-    unique case (tick_phase)
-      2'd1: marker_ticks = steps_since_marker(1);
-      2'd2: marker_ticks = steps_since_marker(2);
-      2'd3: marker_ticks = steps_since_marker(3);
-      default: marker_ticks = steps_since_marker(INSTANT_CYCLES);
-    endcase
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_phase_q <= '0;
@@ -382,6 +367,18 @@ module kgl_hitdet
       tick_phase_q <= tick_phase;
       tick_past_q  <= {tick_past_q[0], tick};
       run_past_q   <= {run_past_q[0], ctrl_lane_run};
+    end
+  end
+
+  // Steps from the port cycle of the marker at the block stage up to the last
+  // cycle, that is the steps in the line and in tick_past_q. We count them as
+  // they enter and leave, not from the phase, because an accepted sync can
+  // move the steps inside those 18 cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_ticks_q <= '0;
+    end else begin
+      marker_ticks_q <= marker_ticks_q + TICK_SINCE_W'(tick) - TICK_SINCE_W'(step_block.tick);
     end
   end
 
@@ -491,7 +488,7 @@ module kgl_hitdet
   endfunction
   assign timed_block = timed_block_q && !step_block.apply;
   assign skip_now = start_marker_drain ?
-      (marker_ticks - start_ticks + TICK_SINCE_W'(tick && ack_q)) : skip_ticks_q;
+      (marker_ticks_q - start_ticks + TICK_SINCE_W'(tick && ack_q)) : skip_ticks_q;
   assign line_tick = step_block.tick && (timed_block || show_now || start_marker_drain) &&
       (skip_now == '0) && !step_block.counted;
   assign dead_line = line_tick && step_block.run && !step_block.locked;
@@ -531,8 +528,8 @@ module kgl_hitdet
   assign start_step_drain = drain_now || (last_busy && drain_after_hit);
   assign start_marker_drain = marker &&
       ((commit_q != COMMIT_NONE) || (abandon_leaving && (state_q == BLOCK_DRAIN)));
-  assign start_ticks = (commit_q != COMMIT_WAIT) ? marker_ticks :
-      (ack_q ? '0 : ((ack_ticks_q < marker_ticks) ? ack_ticks_q : marker_ticks));
+  assign start_ticks = (commit_q != COMMIT_WAIT) ? marker_ticks_q :
+      (ack_q ? '0 : ((ack_ticks_q < marker_ticks_q) ? ack_ticks_q : marker_ticks_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

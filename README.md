@@ -200,6 +200,5 @@ built yet.
   `COMMIT` read in those cycles could show it, and no test makes one. A tag
   error inside the instant that the clear drops, and a lock lost again
   between such a relock and the clear, are run by no test.
-- The lane assumes that no sync is accepted in the 18 cycles before a drain
-  that a lost lock starts. The specification does not forbid it, and no test
-  runs it.
+- No committed test accepts a sync in the 18 cycles before a drain that a
+  lost lock starts, which the specification allows.
