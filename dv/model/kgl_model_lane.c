@@ -688,11 +688,18 @@ static void lose_lock(struct kgl_model *model, int b)
                 (uint32_t)(block->drain_run_steps - block->drain_dead);
         block->drain_dead = block->drain_run_steps;
     } else if (block->mode == KGL_MODE_DRAIN) {
-        /* A drain by instants keeps its apply in cycle t0(D) + 126. This sample
-         * was due in slot expected_tag of instant D + drain_count. */
-        block->drain_left = 4 * (KGL_MODEL_DRAIN_INSTANTS - block->drain_count) - 2 -
-                            block->expected_tag;
-        block->clear_left = block->drain_left + 2;
+        /* A drain by instants keeps its apply in cycle t0(D) + 126. On the
+         * first loss this sample was due in slot expected_tag of instant
+         * D + drain_count. A lane that lost its lock before and locked again
+         * can be out of phase with D, so a second loss takes the cycles left
+         * from the clear, which still counts to t0(D) + 128. */
+        if (block->clear_left > 0) {
+            block->drain_left = block->clear_left - 2;
+        } else {
+            block->drain_left = 4 * (KGL_MODEL_DRAIN_INSTANTS - block->drain_count) - 2 -
+                                block->expected_tag;
+            block->clear_left = block->drain_left + 2;
+        }
         if (block->drain_left <= 0) {
             block->drain_left = 0;
             kgl_lane_apply(model, b);

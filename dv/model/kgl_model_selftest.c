@@ -1211,6 +1211,57 @@ static void test_commit_lock_loss(int skew, int valid_cycles, long apply_cycle)
     kgl_model_free(model);
 }
 
+/* A drain by instants from D loses its lock in D + 8, locks again one cycle
+ * out of phase and loses the lock a second time. The apply stays in cycle
+ * t0(D) + 126 and the clear in t0(D) + 128. With t0(D) = 400 the lock goes at
+ * 433, comes back on the tag 0 of 501, goes at 506 and comes back on the tag
+ * 0 of 521 or 525. From 521 the lane drains one more instant, and from 525 it
+ * is inside an instant at 528. Either way the clear drops that instant and the
+ * settle starts at 529. The drain counts 8 instants, then 17 steps up to the
+ * first relock and one instant after it, then the 5 steps up to 524, or 4 steps
+ * up to the relock at 521 and one more instant. */
+static void test_relock_lost(long back, int drain_dead)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    uint32_t dead = 0;
+    long cycle;
+    int c;
+
+    config->m1 = 2;
+    config->trap_length = 2;
+    config->cft_delay = 1;
+    config->baseline_log = 0;
+    config->arrival_threshold = 500;
+    for (c = 0; c < 4; c++)
+        config->channel[c].pedestal = 1000;
+    enable_now(model, 0);
+    kgl_model_set_run(model, 1);
+
+    for (cycle = 0; cycle < 600; cycle++) {
+        int shift = cycle > 433 ? 1 : 0;
+        int valid = !(cycle >= 433 && cycle < 501) && cycle != 506 &&
+                    !(cycle > 506 && cycle < back);
+
+        if (cycle == 400)
+            kgl_model_commit(model, 1);
+        kgl_model_lane(model, 0, valid, (int)((cycle - shift) & 3), 1000);
+        kgl_model_cycle(model, 0);
+        if (cycle == 402)
+            dead = kgl_model_counter(model, 0, KGL_COUNT_DEAD_TIME);
+        if (cycle == 403)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_DRAIN);
+        if (cycle == 528)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_UNLOCKED);
+        if (cycle == 529) {
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_SETTLE);
+            CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_DEAD_TIME) - dead, (uint32_t)drain_dead);
+        }
+    }
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_TAG_ERRORS), 2);
+    kgl_model_free(model);
+}
+
 /* Packets, the register header and the checker */
 
 static void test_packets(void)
@@ -1391,6 +1442,8 @@ int main(void)
     test_sync_drain(3, 135);
     test_commit_lock_loss(0, 1, 207);
     test_commit_lock_loss(1, 4, 215);
+    test_relock_lost(521, 31);
+    test_relock_lost(525, 31);
     test_packets();
     test_checker();
     test_registers();
