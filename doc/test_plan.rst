@@ -539,6 +539,39 @@ change, and the lane must show it in exactly that cycle.
        ``n`` whose instant ``n - 5`` is idle, found from the settle length,
        with a pulse arriving at ``n - 1`` (a hit under the first settings,
        then the drain), at ``n`` (a drain loss) or none.
+   * - ``kgl_lane_sync_drain``
+     - 1
+     - A locked, idle block that takes a commit and loses its lock at the
+       start step or in channel 3 of the deciding instant, so that it drains
+       by the time base, at lane skews 0 to 3. A sync is accepted in every
+       cycle from the start step to 20 cycles after the loss, in each phase
+       5, 9 or 13 cycles before the start step, and in each phase in the
+       middle of the drain. A busy block that took a commit loses its lock
+       inside the hit or in instant a + Heff, with a sync in each phase 24
+       cycles later. ``SYNC_VALUE`` brings the next count, keeps the count or
+       jumps ahead, and the run bit is clear only around the sync. The apply
+       cycle and the dead time of every drain are worked out in the bench
+       from the Reconfiguration rule and must equal the model's, the lane's
+       dead time of every round must equal the model's, and a pulse after
+       the settle checks the loaded count.
+   * - ``kgl_lane_clear_tag_error``
+     - 1
+     - A drain by instants from D that loses its lock in instant D + 8 and
+       locks again 1 to 3 cycles out of phase, on the last tag 0 before
+       t0(D) + 128 or one instant earlier, at lane skews 0 to 3. A tag error
+       (valid low, or a wrong tag other than 0) comes in slot 1, 2 or 3 of
+       the instant that the clear drops, before or after t0(D) + 128. The
+       tag errors (only one before the clear counts), the first settle
+       instant and the dead time are checked against the Reconfiguration
+       rule, and the lane's dead time of every round must equal the model's.
+   * - ``kgl_lane_relock_lost``
+     - 1
+     - A drain by instants from D that loses its lock in instant D + 8,
+       locks again 0 to 3 cycles out of phase 16 or 29 instants into the
+       drain, and loses the lock again in slot 1, 2 or 3 of its first
+       instant after the relock or of its last drain instant, at lane skews
+       0 to 3. The samples come back at the next tag 0 or after the clear.
+       The first settle instant and the dead time are checked as above.
 
 These directed cases cover the arrival rule, the hit flags and pile-up:
 

@@ -530,6 +530,7 @@ int kgl_dpi_phase(int id);
 int kgl_dpi_idle(int id);
 int kgl_dpi_state(int id, int block);
 int kgl_dpi_heff(int id, int block);
+int kgl_dpi_commit_taken(int id, int block);
 int kgl_dpi_counter(int id, int block, int offset);
 int kgl_dpi_global_counter(int id, int address);
 int kgl_dpi_block_exact(int id, int block);

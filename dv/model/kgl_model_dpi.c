@@ -724,6 +724,16 @@ int kgl_dpi_heff(int id, int block)
     return model == NULL ? 0 : kgl_model_heff(model, block);
 }
 
+/* A commit that the block took and has not yet applied, as against one still pending */
+int kgl_dpi_commit_taken(int id, int block)
+{
+    struct kgl_model *model = model_of(id);
+
+    if (model == NULL || block < 0 || block >= model->num_blocks)
+        return 0;
+    return model->block[block].commit_taken;
+}
+
 int kgl_dpi_counter(int id, int block, int offset)
 {
     struct kgl_model *model = model_of(id);

@@ -52,6 +52,10 @@ package kgl_lane_tb_pkg;
     input int id,
     input int block
   );
+  import "DPI-C" function int kgl_dpi_commit_taken(
+    input int id,
+    input int block
+  );
   import "DPI-C" function int kgl_dpi_counter(
     input int id,
     input int block,
@@ -154,6 +158,7 @@ package kgl_lane_tb_pkg;
 
   // Register offsets
   localparam int REG_CTRL = 'h008;
+  localparam int REG_STATUS = 'h00C;
   localparam int REG_SYNC_VALUE_LO = 'h010;
   localparam int REG_SYNC_VALUE_HI = 'h014;
   localparam int REG_COMMIT = 'h028;
@@ -175,6 +180,7 @@ package kgl_lane_tb_pkg;
   localparam int BLOCK_WORDS = BLK_STATUS / 4;
   localparam int TABLE_WALK_ID = 0;
   localparam int CTRL_SNAPSHOT = 'h4;
+  localparam int STATUS_IDLE = 'h1;
   localparam int BLK_CTRL_SNAPSHOT = 'h8;
   localparam int CLASS_SNAPSHOT = 3;
   localparam int ALL_STROBES = 'hF;
@@ -199,6 +205,7 @@ package kgl_lane_tb_pkg;
   localparam int TAIL_INSTANTS = 400;
   localparam int CATCH_UP_CYCLES = 4000;
   localparam int SETTLE_LIMIT_CYCLES = 40000;
+  localparam int SYNC_READY_LIMIT = 40000;
   localparam int TRACE_LISTING = 24;
   localparam int RESET_CYCLES = 7;
   localparam int WALK_READ_WAIT = 4;
@@ -208,7 +215,6 @@ package kgl_lane_tb_pkg;
   localparam int LOCK_GAP_CYCLES = 8 * INSTANT_CYCLES;
   localparam int COMMIT_ACK_LIMIT = 2 * HOLDOFF_MAX * INSTANT_CYCLES + 2000;
   localparam int COMMIT_SINGLE_WAIT = 4 * INSTANT_CYCLES;
-  localparam int COMMIT_SLOT_PHASE = 1;
   localparam int SNAP_POP_WAIT = 2;
   localparam int DRAIN_INSTANTS = 32;
 
@@ -484,7 +490,7 @@ package kgl_lane_tb_pkg;
     bit release_pending;
     int sync_countdown;
     bit sync_sent;
-    bit sync_step;
+    bit slot;
     int phase;
     int last_step_cycle;
     longint previous_count;
@@ -534,6 +540,7 @@ package kgl_lane_tb_pkg;
     int previous_model_state;
     bit model_enabled;
     bit model_locked;
+    bit model_taken;
     int model_expected_tag;
     int model_post_previous;
     int model_instant;
@@ -686,7 +693,7 @@ package kgl_lane_tb_pkg;
       apply_delay = 1'b0;
       sync_countdown = 0;
       sync_sent = 1'b0;
-      sync_step = 1'b0;
+      slot = 1'b0;
       phase = INSTANT_CYCLES - 1;
       previous_count = 0;
       model_address.delete();
@@ -709,6 +716,7 @@ package kgl_lane_tb_pkg;
       previous_model_state = -1;
       model_enabled = 1'b0;
       model_locked = 1'b0;
+      model_taken = 1'b0;
       drain_clear_cycle = -1;
       timed_drain = 1'b0;
       clear_instant = -1;
@@ -787,7 +795,6 @@ package kgl_lane_tb_pkg;
       // time base, which restarts its phase after a loaded sync
       count = kgl_dpi_count(model);
       time_step = count != previous_count || sync_sent;
-      if (time_step) sync_step = sync_sent;
       if (time_step) begin
         phase = 0;
         last_step_cycle = stimulus_cycle - 1;
@@ -797,11 +804,13 @@ package kgl_lane_tb_pkg;
       previous_count = count;
 
       // Like the controller, offer the commit from the first slot after the
-      // COMMIT write and hold it until the acknowledge. Every count step is a
-      // slot, because this bench never sets a frame period, but a sync is not.
+      // COMMIT write and hold it until the acknowledge. The slot is the cycle
+      // after a count step, also when a sync arrives in the step cycle itself.
+      // Every count step has one, because this bench never sets a frame
+      // period, but the step of a sync has none.
       commit = commit_pending && commit_write_cycle >= 0 &&
-          (commit_pulses > 0 || (phase == COMMIT_SLOT_PHASE && !sync_step &&
-                                 cycle - 1 > commit_write_cycle));
+          (commit_pulses > 0 || (slot && cycle - 1 > commit_write_cycle));
+      slot = time_step && !sync_sent;
       if (commit) commit_pulses++;
       if (commit_pending) begin
         commit_waited++;
@@ -923,6 +932,7 @@ package kgl_lane_tb_pkg;
         end
       end
       previous_model_state = state;
+      model_taken = kgl_dpi_commit_taken(model, LANE) != 0;
     endfunction
 
     // The model's lane lock, followed from the stimulus by the rules of the lane
@@ -931,6 +941,7 @@ package kgl_lane_tb_pkg;
     function void follow_model_lock(int state);
       bit was_locked = model_locked;
       bit leaving;
+      bit late_loss;
       if (model_locked) begin
         if (stimulus_valid == 0 || stimulus_tag != model_expected_tag) begin
           model_locked = 1'b0;
@@ -959,22 +970,34 @@ package kgl_lane_tb_pkg;
       end
       if (was_locked && !model_locked) begin
         // Busy ends by the step of the instant before a + Heff, so a hit lost
-        // inside a + Heff still shows idle from that instant
+        // inside a + Heff still shows idle from that instant, or drain when
+        // the block had taken a commit before
         leaving = model_instant == model_open + kgl_dpi_heff(model, LANE);
-        if (model_post_previous == int'(BLOCK_BUSY) && state == int'(BLOCK_UNLOCKED) && leaving) begin
-          add_model_run(int'(BLOCK_IDLE), cycle - model_expected_tag + SHOW_BUSY_CHANGE, 1'b0);
+        if (model_post_previous == int'(BLOCK_BUSY) && leaving) begin
+          if (state == int'(BLOCK_UNLOCKED) || (state == int'(BLOCK_DRAIN) && !model_taken)) begin
+            add_model_run(int'(BLOCK_IDLE), cycle - model_expected_tag + SHOW_BUSY_CHANGE, 1'b0);
+          end else if (state == int'(BLOCK_DRAIN)) begin
+            add_model_run(int'(BLOCK_DRAIN), cycle - model_expected_tag + SHOW_BUSY_CHANGE, 1'b0);
+          end
         end
 
         // A drain by instants that loses its lock shows unlocked once its clear
-        // meets channel 0 of instant D + 32, or at once from D + 27 on. A drain
-        // by the time base that locked again keeps its apply step.
+        // meets channel 0 of instant D + 32, or at once from D + 27 on, even
+        // when the lane locks again before the apply. A drain by the time base
+        // that locked again keeps its apply step. A lane that locked again
+        // inside the drain can be out of phase with D, so a second loss keeps
+        // D from the first.
+        late_loss = 1'b0;
         if (!timed_drain && previous_model_state == int'(BLOCK_DRAIN) && model_trace.size() > 0 &&
             model_trace[$].state == int'(BLOCK_DRAIN)) begin
-          drain_first = cycle - model_expected_tag - INSTANT_CYCLES * model_trace[$].instants;
-          if (cycle >= drain_first + SHOW_LATE_LOSS * INSTANT_CYCLES) drain_clear_cycle = cycle;
+          if (drain_clear_cycle < 0) begin
+            drain_first = cycle - model_expected_tag - INSTANT_CYCLES * model_trace[$].instants;
+          end
+          late_loss = cycle >= drain_first + SHOW_LATE_LOSS * INSTANT_CYCLES;
+          if (late_loss) drain_clear_cycle = cycle;
           else drain_clear_cycle = drain_first + DRAIN_INSTANTS * INSTANT_CYCLES;
         end
-        add_model_run(state, cycle + SHOW_LOCK_LOSS, 1'b0);
+        add_model_run(late_loss ? int'(BLOCK_UNLOCKED) : state, cycle + SHOW_LOCK_LOSS, 1'b0);
       end
       if (state == int'(BLOCK_DISABLED)) begin
         model_enabled = 1'b0;
@@ -1363,6 +1386,18 @@ package kgl_lane_tb_pkg;
       sync_countdown = sync_phase + 1;
       run_cycles(sync_phase + 1);
       if (kgl_dpi_count(model) != count + 1) error("the model did not accept the sync");
+    endtask
+
+    // Steps until the model would accept a sync, which needs STATUS.IDLE: no
+    // open hit and an empty back end
+    task automatic wait_sync_ready();
+      int status = 0;
+      for (int waited = 0; waited < SYNC_READY_LIMIT; waited++) begin
+        void'(kgl_dpi_apb_read(model, REG_STATUS, status));
+        if ((status & STATUS_IDLE) != 0) return;
+        step();
+      end
+      error("the model never became idle for a sync");
     endtask
 
     // Steps until the model's block leaves a drain it has entered

@@ -95,6 +95,24 @@ module tb_kgl_lane #(
   localparam int CLEAR_EARLY_KINDS = 3;
   localparam int CLEAR_LATE_PULSE = 150;
 
+  // Instants of a drain by instants at which the lane locks again before it
+  // loses the lock a second time
+  localparam int LOST_RELOCKS = 2;
+  localparam int LOST_RELOCK_INSTANTS[LOST_RELOCKS] = '{16, 29};
+
+  // Syncs around a lock lost before a drain begins, in cycles from the start
+  // step, the loss or the deciding instant, and the COMMIT write after a sync
+  localparam int SYNC_AFTER_LOSS = 20;
+  localparam int SYNC_START_DELAYS = 3;
+  localparam int SYNC_START_DELAY[SYNC_START_DELAYS] = '{0, 8, 12};
+  localparam int SYNC_IN_DRAIN = 60;
+  localparam int SYNC_AFTER_ABANDON = 24;
+  localparam int SYNC_RUN_CLEAR = 6;
+  localparam int SYNC_VALUES = 4;
+  localparam longint SYNC_JUMP = 4096;
+  localparam int SYNC_PULSE_AFTER = 40;
+  localparam int BUSY_LOSS_BEFORE_END = 4;
+
   // Pulse pair sizes, first and second: 1:1, 4:1 and 1:4
   localparam real PAIR_FIRST[RATIOS] = '{SMALL, 0.4, 0.1};
   localparam real PAIR_SECOND[RATIOS] = '{SMALL, 0.1, 0.4};
@@ -1356,6 +1374,478 @@ module tb_kgl_lane #(
     end_skew_case(0);
   endtask
 
+  // Step cycles of the time base around one accepted sync. Before it they
+  // follow grid, the cycle after the sync is a step only for a sync in phase
+  // 3, and later ones come every fourth cycle from there.
+  function automatic bit is_step(int at, int grid, int sync_cycle);
+    if (sync_cycle < 0 || at <= sync_cycle) return env.cycle_offset(at - grid) == 0;
+    if (at == sync_cycle + 1) return env.cycle_offset(sync_cycle - grid) == INSTANT_CYCLES - 1;
+    return env.cycle_offset(at - sync_cycle - 1) == 0;
+  endfunction
+
+  // The first step after cycle after that can start a commit, which the step
+  // of a sync never does
+  function automatic int start_after(int after, int grid, int sync_cycle);
+    int at = after + 1;
+    while (!is_step(at, grid, sync_cycle) || (sync_cycle >= 0 && at == sync_cycle + 1)) at++;
+    return at;
+  endfunction
+
+  // A drain by the time base over the 32 steps after cycle after: its apply
+  // cycle, and its dead time, one for each step whose previous cycle had the
+  // run bit set
+  function automatic void timed_drain_by_spec(int after, int grid, int sync_cycle,
+                                              int clear_first, int clear_last, output int apply,
+                                              output int dead);
+    int steps = 0;
+    apply = -1;
+    dead  = 0;
+    for (int at = after + 1; steps < DRAIN_INSTANTS; at++) begin
+      if (is_step(at, grid, sync_cycle)) begin
+        steps++;
+        dead += int'(run_set(at - 1, clear_first, clear_last));
+        apply = at;
+      end
+    end
+  endfunction
+
+  // SYNC_VALUE of a round: the count an ordinary step would bring, the count
+  // unchanged, or a jump ahead by a few thousand samples or by almost half
+  // the count range, which wraps the count every second time. A load back in
+  // time is left out, because kgl_lane_chk asserts that hit times increase
+  // across a sync.
+  function automatic longint sync_value(int kind, longint count);
+    longint mask = (longint'(1) << SAMPLE_COUNT_W) - 1;
+    case (kind)
+      0: return (count + 1) & mask;
+      1: return count;
+      2: return (count + SYNC_JUMP) & mask;
+      default: return (count + (longint'(1) << (SAMPLE_COUNT_W - 1)) - SYNC_JUMP) & mask;
+    endcase
+  endfunction
+
+  // Cycles of one round of the sync cases, counted like the stimulus
+  typedef struct {
+    int write;
+    int loss;
+    bit wrong_tag;
+    int back;
+    int sync_cycle;
+    int value_kind;
+    int clear_first;
+    int grid;
+  } sync_round_t;
+
+  // Steps through a round up to its loss and its sync: the COMMIT write, the
+  // run bit clear from clear_first to the sync cycle, SYNC_VALUE written in
+  // the cycle before the sync, and the lock lost until cycle back. Returns the
+  // model's dead time before the loss, which ends the instants it counts.
+  task automatic play_sync_round(sync_round_t plan, lane_settings next, output int dead_at_loss);
+    longint count;
+    longint value = -1;
+    env.tag_faults.push_back('{cycle: plan.loss, wrong_tag: plan.wrong_tag,
+                             quiet_cycles: plan.back - plan.loss - 1});
+    dead_at_loss = -1;
+    while (env.stimulus_cycle <= plan.sync_cycle || env.stimulus_cycle <= plan.loss) begin
+      if (env.stimulus_cycle == plan.write) begin
+        env.write_shadow(next);
+        env.request_commit();
+      end
+      if (env.stimulus_cycle == plan.clear_first - 1) env.request_run(1'b0);
+      if (env.stimulus_cycle == plan.sync_cycle - 1) begin
+        count = kgl_dpi_count(env.model) + longint'(is_step(plan.sync_cycle, plan.grid, -1));
+        value = sync_value(plan.value_kind, count);
+        env.model_address.push_back(REG_SYNC_VALUE_LO);
+        env.model_data.push_back(int'(value[31:0]));
+        env.model_address.push_back(REG_SYNC_VALUE_HI);
+        env.model_data.push_back(int'(value[47:32]));
+      end
+      if (env.stimulus_cycle == plan.sync_cycle) begin
+        env.request_run(1'b1);
+        env.sync_countdown = 1;
+      end
+
+      // the model counts a step that follows the loss at the end of the loss cycle
+      if (env.stimulus_cycle == plan.loss) dead_at_loss = env.model_count(COUNT_DEAD_TIME);
+      env.step();
+      if (env.stimulus_cycle == plan.sync_cycle + 1 && kgl_dpi_count(env.model) != value) begin
+        env.error($sformatf("the model did not accept the sync of cycle %0d", plan.sync_cycle));
+      end
+    end
+  endtask
+
+  // Plays a round of the sync cases and checks the drain against the
+  // Reconfiguration rules: it covers the 32 steps after the later of the loss
+  // and channel 3 of the deciding instant, counts dead time for those that
+  // follow a cycle with the run bit set, and the settle follows the relock at
+  // cycle back. A pulse after the settle checks the loaded count on a hit.
+  task automatic sync_round(string label, sync_round_t plan, lane_settings next, int decided,
+                            bit busy, int model_dead, int lane_dead);
+    int dead_at_loss;
+    int applies = env.model_applies.size();
+    int errors = env.model_count(COUNT_TAG_ERRORS);
+    int losses = env.model_count(COUNT_DRAIN_LOSS);
+    int hits = env.model_hits_total;
+    int apply;
+    int drain_dead;
+    int after = (plan.loss > decided + CHANNELS - 1) ? plan.loss : decided + CHANNELS - 1;
+    play_sync_round(plan, next, dead_at_loss);
+    timed_drain_by_spec(after, plan.grid, plan.sync_cycle, plan.clear_first, plan.sync_cycle,
+                        apply, drain_dead);
+    for (int waited = 0; waited < SETTLE_LIMIT_CYCLES && env.model_applies.size() == applies;
+         waited++) begin
+      env.step();
+    end
+    if (env.model_applies.size() == applies) begin
+      env.error({"the model applied no commit in ", label});
+      return;
+    end
+    env.expect_model({"apply cycle of ", label}, env.model_applies[$] + 1 - after, apply - after);
+    env.expect_model({"drain dead time of ", label},
+                     env.model_count(COUNT_DEAD_TIME) - dead_at_loss, drain_dead);
+    env.wait_idle();
+    env.expect_model({"dead time of ", label}, env.model_count(COUNT_DEAD_TIME) - dead_at_loss,
+                     drain_dead + next.settle());
+    env.expect_model({"tag errors of ", label}, env.model_count(COUNT_TAG_ERRORS) - errors, 1);
+    env.expect_model({"drain losses of ", label}, env.model_count(COUNT_DRAIN_LOSS) - losses,
+                     int'(busy));
+
+    env.pulse(real'(env.instant_now() + SYNC_PULSE_AFTER) - env.origin, SMALL, 0.5, 0.5);
+    env.run_instants(SYNC_PULSE_AFTER + 2 * HOLDOFF_MIN);
+    compare_round_dead(label, lane_dead, model_dead);
+    env.expect_model({"hits of ", label}, env.model_hits_total - hits, 1);
+  endtask
+
+  // Lines the next round up on a step: grid is that step cycle, and the
+  // round's own cycles start after the next one. The dead time on both sides
+  // is taken there, while the lane has no strobe on its way.
+  task automatic align_sync_round(output int grid, output int base, output int model_dead,
+                                  output int lane_dead);
+    env.wait_sync_ready();
+    env.run_instants(PAIR_RESOLUTION);
+    env.wait_sync_ready();
+    while (env.phase != 0) env.step();
+    grid = env.stimulus_cycle - 1;
+    base = grid + INSTANT_CYCLES;
+    model_dead = env.model_count(COUNT_DEAD_TIME);
+    lane_dead = env.lane_count[COUNT_DEAD_TIME];
+  endtask
+
+  // A locked, idle block takes a commit and loses its lock at the start step S
+  // or in channel 3 of the deciding instant n, so it drains by the time base
+  // from channel 3 of n. A sync is accepted in every cycle from S to 20 cycles
+  // after the loss, in each phase 5, 9 or 13 cycles before S, and in each phase
+  // in the middle of the drain, where the run bit is clear for 6 cycles. A busy
+  // block loses its lock after it took a commit, inside the hit or in instant
+  // a + Heff, with a sync in each phase 24 cycles later. Otherwise the run bit
+  // is clear only in the cycle of the sync, and SYNC_VALUE changes from round
+  // to round.
+  task automatic case_sync_drain(int skew);
+    lane_settings settings[2];
+    lane_settings next;
+    sync_round_t plan;
+    int grid;
+    int base;
+    int start;
+    int decided;
+    int opened;
+    int heff;
+    int model_dead;
+    int lane_dead;
+    string label;
+    int round = 0;
+    begin_skew_case("sync_drain", skew, settings);
+    env.set_origin();
+
+    // sync after the start step
+    for (int late = 0; late < 2; late++) begin
+      for (int offset = 0; offset < SYNC_AFTER_LOSS + INSTANT_CYCLES + CHANNELS; offset++) begin
+        align_sync_round(grid, base, model_dead, lane_dead);
+        plan.write = base + 1;
+        start = start_after(plan.write, grid, -1);
+        decided = env.deciding_cycle(start);
+        plan.loss = (late != 0) ? decided + CHANNELS - 1 : start;
+        plan.sync_cycle = start + offset;
+        if (plan.sync_cycle > plan.loss + SYNC_AFTER_LOSS) continue;
+        round++;
+        next = settings[round%2];
+        plan.wrong_tag = 1'(round % 2);
+        plan.back = decided + (DRAIN_INSTANTS + 2) * INSTANT_CYCLES;
+        plan.value_kind = round % SYNC_VALUES;
+        plan.clear_first = plan.sync_cycle;
+        plan.grid = grid;
+        label = $sformatf({"round %0d (loss %0d cycles after the start step, sync %0d cycles ",
+                           "after the loss in phase %0d)"}, round, plan.loss - start,
+                          plan.sync_cycle - plan.loss, env.cycle_offset(plan.sync_cycle - grid));
+        sync_round(label, plan, next, decided, 1'b0, model_dead, lane_dead);
+      end
+    end
+
+    // sync before the start step
+    for (int late = 0; late < 2; late++) begin
+      for (int sync_phase = 0; sync_phase < INSTANT_CYCLES; sync_phase++) begin
+        for (int delay = 0; delay < SYNC_START_DELAYS; delay++) begin
+          round++;
+          next = settings[round%2];
+          align_sync_round(grid, base, model_dead, lane_dead);
+          plan.sync_cycle = base + 1 + env.cycle_offset(sync_phase - 1);
+          plan.write = plan.sync_cycle + SYNC_START_DELAY[delay];
+          start = start_after(plan.write, grid, plan.sync_cycle);
+          decided = env.deciding_cycle(start);
+          plan.loss = (late != 0) ? decided + CHANNELS - 1 : start;
+          plan.wrong_tag = 1'(round % 2);
+          plan.back = decided + (DRAIN_INSTANTS + 2) * INSTANT_CYCLES;
+          plan.value_kind = round % SYNC_VALUES;
+          plan.clear_first = plan.sync_cycle;
+          plan.grid = grid;
+          label = $sformatf("round %0d (sync in phase %0d, %0d cycles before the start step)",
+                            round, sync_phase, start - plan.sync_cycle);
+          sync_round(label, plan, next, decided, 1'b0, model_dead, lane_dead);
+        end
+      end
+    end
+
+    // sync in the middle of the drain
+    for (int late = 0; late < 2; late++) begin
+      for (int sync_phase = 0; sync_phase < INSTANT_CYCLES; sync_phase++) begin
+        round++;
+        next = settings[round%2];
+        align_sync_round(grid, base, model_dead, lane_dead);
+        plan.write = base + 1;
+        start = start_after(plan.write, grid, -1);
+        decided = env.deciding_cycle(start);
+        plan.loss = (late != 0) ? decided + CHANNELS - 1 : start;
+        plan.sync_cycle = decided + SYNC_IN_DRAIN;
+        plan.sync_cycle += env.cycle_offset(grid + sync_phase - plan.sync_cycle);
+        plan.wrong_tag = 1'(round % 2);
+        plan.back = decided + (DRAIN_INSTANTS + 2) * INSTANT_CYCLES;
+        plan.value_kind = round % SYNC_VALUES;
+        plan.clear_first = plan.sync_cycle - SYNC_RUN_CLEAR + 1;
+        plan.grid = grid;
+        label = $sformatf("round %0d (sync in phase %0d inside the drain)", round, sync_phase);
+        sync_round(label, plan, next, decided, 1'b0, model_dead, lane_dead);
+      end
+    end
+
+    // a busy block, lock lost in the hit or in instant a + Heff
+    for (int leaving = 0; leaving < 2; leaving++) begin
+      for (int sync_phase = 0; sync_phase < INSTANT_CYCLES; sync_phase++) begin
+        round++;
+        next = settings[round%2];
+        align_sync_round(grid, base, model_dead, lane_dead);
+        env.pulse(real'(env.instant_now() + 1) - env.origin, SMALL, 0.5, 0.5);
+        env.wait_instant_state(BLOCK_BUSY, opened);
+        heff = kgl_dpi_heff(env.model, LANE);
+        plan.write = env.stimulus_cycle;
+        plan.loss = (leaving != 0) ? opened + heff * INSTANT_CYCLES + sync_phase :
+            opened + (heff - BUSY_LOSS_BEFORE_END) * INSTANT_CYCLES + 1;
+        plan.sync_cycle = plan.loss + SYNC_AFTER_ABANDON;
+        plan.sync_cycle += env.cycle_offset(grid + sync_phase - plan.sync_cycle);
+        plan.wrong_tag = 1'(round % 2);
+        plan.back = plan.loss + (DRAIN_INSTANTS + 2) * INSTANT_CYCLES;
+        plan.value_kind = round % SYNC_VALUES;
+        plan.clear_first = plan.sync_cycle;
+        plan.grid = grid;
+        label = $sformatf("round %0d (busy, loss %s, sync in phase %0d)", round,
+                          (leaving != 0) ? "in a + Heff" : "inside the hit", sync_phase);
+        sync_round(label, plan, next, plan.loss - CHANNELS + 1, 1'b1, model_dead, lane_dead);
+      end
+    end
+    end_skew_case(round);
+  endtask
+
+  // Checks the first settle cycle, the tag errors and the dead time of a
+  // relocked drain by instants from D, and the lane's dead time of the round
+  task automatic check_clear_round(string label, int first, int settle_expected, int errors,
+                                   int errors_expected, int dead, int dead_expected, int lane_dead,
+                                   int late);
+    int settle_cycle = -1;
+    for (int index = env.model_trace.size() - 1; index >= 0 && settle_cycle < 0; index--) begin
+      if (env.model_trace[index].state == int'(BLOCK_SETTLE)) begin
+        settle_cycle = env.model_trace[index].cycle - SHOW_DRAIN_SETTLE;
+      end
+    end
+    env.expect_model({"first settle cycle of ", label}, settle_cycle - first,
+                     settle_expected - first);
+    env.expect_model({"tag errors of ", label}, env.model_count(COUNT_TAG_ERRORS) - errors,
+                     errors_expected);
+    env.expect_model({"dead time of ", label}, env.model_count(COUNT_DEAD_TIME) - dead,
+                     dead_expected);
+    env.run_until(int'(env.origin) + late + 2 * HOLDOFF_MIN);
+    env.wait_idle();
+    compare_round_dead(label, lane_dead, dead);
+  endtask
+
+  // First tag 0 of the lane at or after cycle at, with its samples held back
+  // by shift cycles against the drain's first instant, which starts in first
+  function automatic int tag_zero_from(int at, int first, int shift);
+    return at + env.cycle_offset(first + shift - at);
+  endfunction
+
+  // A drain by instants from D loses its lock in instant D + 8 and locks again
+  // 1 to 3 cycles out of phase, on the last tag 0 before t0(D) + 128 or one
+  // instant earlier, so the clear drops the instant the lane is in. A tag
+  // error comes in slot 1, 2 or 3 of that instant, before or after the clear:
+  // valid low, or a wrong tag in slots 1 and 2. Only an error before the clear
+  // counts, and the settle starts at the first tag 0 after it. A pulse
+  // arrives after the settle.
+
+  task automatic case_clear_tag_error(int skew);
+    lane_settings settings[2];
+    lane_settings next;
+    int first;
+    int fault;
+    int relock;
+    int dropped;
+    int error_cycle;
+    int relock_instant;
+    int late;
+    int counted;
+    int errors;
+    int dead;
+    int lane_dead;
+    int settle_expected;
+    int dead_expected;
+    string label;
+    int tag_errors = 0;
+    int round = 0;
+    begin_skew_case("clear_tag_error", skew, settings);
+    env.set_origin();
+    for (int shift = 1; shift < INSTANT_CYCLES; shift++) begin
+      for (int early = 0; early < 2; early++) begin
+        for (int slot = 1; slot < CHANNELS; slot++) begin
+          for (int wrong = 0; wrong < 2; wrong++) begin
+            // a wrong tag in slot 3 would be a valid tag 0
+            if (wrong != 0 && slot == CHANNELS - 1) continue;
+            round++;
+            next = settings[round%2];
+            env.run_instants(PAIR_RESOLUTION);
+            errors = env.model_count(COUNT_TAG_ERRORS);
+            env.commit(next);
+            env.wait_drain(first);
+            dead = env.model_count(COUNT_DEAD_TIME) - 1;
+            lane_dead = env.lane_count[COUNT_DEAD_TIME];
+
+            fault = first + LOSS_INSTANTS * INSTANT_CYCLES + round % CHANNELS;
+            dropped = first + CLEAR_CYCLE - INSTANT_CYCLES + shift;
+            relock = dropped - early * INSTANT_CYCLES;
+            error_cycle = dropped + slot;
+            env.slip(fault + 1, shift);
+            env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'b0,
+                                     quiet_cycles: relock - fault - 1});
+            env.tag_faults.push_back('{cycle: error_cycle, wrong_tag: 1'(wrong), quiet_cycles: 0});
+            relock_instant = (relock - env.skew - shift) / INSTANT_CYCLES - int'(env.origin);
+            late = relock_instant + next.settle() + CLEAR_LATE_PULSE;
+            env.pulse(late - ARRIVAL_LAG, SMALL, 0.5, 0.5);
+            env.wait_idle();
+
+            // steps while unlocked up to the relock and at most t0(D) + 124,
+            // and the drain instant before the dropped one
+            label = $sformatf("round %0d (relock %0d cycles before the clear, %s in slot %0d)",
+                              round, first + CLEAR_CYCLE - relock, (wrong != 0) ? "wrong tag" :
+                                  "valid low", slot);
+            counted = (relock < first + CLEAR_CYCLE - INSTANT_CYCLES) ? relock :
+                first + CLEAR_CYCLE - INSTANT_CYCLES;
+            dead_expected = LOSS_INSTANTS + env.steps_within(fault, counted) + early +
+                next.settle();
+            settle_expected = tag_zero_from(first + CLEAR_CYCLE, first, shift);
+            tag_errors += 1 + int'(error_cycle < first + CLEAR_CYCLE);
+            check_clear_round(label, first, settle_expected, errors,
+                              1 + int'(error_cycle < first + CLEAR_CYCLE), dead, dead_expected,
+                              lane_dead, late);
+          end
+        end
+      end
+    end
+    end_skew_case(tag_errors);
+  endtask
+
+  // A drain by instants from D loses its lock in instant D + 8, locks again 0
+  // to 3 cycles out of phase 16 or 29 instants into the drain, and loses the
+  // lock again in slot 1, 2 or 3 of its first instant after the relock or of
+  // its last drain instant. The samples come back at the next tag 0, or after
+  // the clear. Dead time counts the drain instants received and the steps up
+  // to t0(D) + 124 while unlocked, and the settle starts at the first tag 0
+  // from t0(D) + 128 on. A pulse arrives after the settle.
+
+  task automatic case_relock_lost(int skew);
+    lane_settings settings[2];
+    lane_settings next;
+    int first;
+    int fault;
+    int relock;
+    int broken;
+    int second;
+    int back;
+    int again;
+    int last_counted;
+    int instants;
+    int steps;
+    int relock_instant;
+    int late;
+    int errors;
+    int dead;
+    int lane_dead;
+    int settle_expected;
+    string label;
+    int round = 0;
+    begin_skew_case("relock_lost", skew, settings);
+    env.set_origin();
+    for (int shift = 0; shift < INSTANT_CYCLES; shift++) begin
+      foreach (LOST_RELOCK_INSTANTS[relock_index]) begin
+        for (int last = 0; last < 2; last++) begin
+          for (int slot = 1; slot < CHANNELS; slot++) begin
+            for (int after_clear = 0; after_clear < 2; after_clear++) begin
+              round++;
+              next = settings[round%2];
+              env.run_instants(PAIR_RESOLUTION);
+              errors = env.model_count(COUNT_TAG_ERRORS);
+              env.commit(next);
+              env.wait_drain(first);
+              dead = env.model_count(COUNT_DEAD_TIME) - 1;
+              lane_dead = env.lane_count[COUNT_DEAD_TIME];
+
+              // the instant broken by the second loss, the first one or the last
+              // whose channel 3 comes by t0(D) + 127
+              last_counted = first + CLEAR_CYCLE - INSTANT_CYCLES;
+              fault = first + LOSS_INSTANTS * INSTANT_CYCLES + round % CHANNELS;
+              relock = first + LOST_RELOCK_INSTANTS[relock_index] * INSTANT_CYCLES + shift;
+              broken = (last != 0) ? relock + (last_counted - relock) / INSTANT_CYCLES *
+                  INSTANT_CYCLES : relock;
+              second = broken + slot;
+              back = (after_clear != 0) ? first + CLEAR_CYCLE + INSTANT_CYCLES : second + 1;
+              again = tag_zero_from(back, first, shift);
+              env.slip(fault + 1, shift);
+              env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'b0,
+                                       quiet_cycles: relock - fault - 1});
+              env.tag_faults.push_back('{cycle: second, wrong_tag: 1'(slot % 2),
+                                       quiet_cycles: back - second - 1});
+              relock_instant = (again - env.skew - shift) / INSTANT_CYCLES - int'(env.origin);
+              late = relock_instant + next.settle() + CLEAR_LATE_PULSE;
+              env.pulse(late - ARRIVAL_LAG, SMALL, 0.5, 0.5);
+              env.wait_idle();
+
+              // drain instants before each loss and after the second relock
+              instants = LOSS_INSTANTS + (broken - relock) / INSTANT_CYCLES;
+              if (again <= last_counted) instants += (last_counted - again) / INSTANT_CYCLES + 1;
+              steps = env.steps_within(fault, relock) +
+                  env.steps_within(second, (again < last_counted) ? again : last_counted);
+              settle_expected = tag_zero_from(
+                  (again > first + CLEAR_CYCLE) ? again : first + CLEAR_CYCLE, first, shift);
+              label = $sformatf({"round %0d (relock %0d cycles into the drain, lost again in ",
+                                 "slot %0d of instant %0d after it, back in cycle %0d)"}, round,
+                                relock - first, slot, (broken - relock) / INSTANT_CYCLES,
+                                again - first);
+              check_clear_round(label, first, settle_expected, errors, 2, dead,
+                                instants + steps + next.settle(), lane_dead, late);
+            end
+          end
+        end
+      end
+    end
+    end_skew_case(2 * round);
+  endtask
+
   // Every arrival has one outcome, so without rejection this sum counts arrivals
   function automatic int model_outcomes();
     return env.model_hits_total + env.model_count(COUNT_PILEUP) +
@@ -1732,6 +2222,11 @@ module tb_kgl_lane #(
       "relock_apply": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_apply(skew);
       "relock_clear": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_clear(skew);
       "second_commit": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_second_commit(skew);
+      "sync_drain": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_sync_drain(skew);
+      "clear_tag_error": begin
+        for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_clear_tag_error(skew);
+      end
+      "relock_lost": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_lost(skew);
       "edges": begin
         for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_timed_drain(skew);
         case_abandon_leaving();

@@ -197,9 +197,7 @@ built yet.
 - In a drain by instants whose lane locks again before cycle t0(D) + 126,
   the model applies after the lane's last drain instant (cycle t0(D) + 124
   to t0(D) + 127) instead of in t0(D) + 126. Only a settings write or a
-  `COMMIT` read in those cycles could show it, and no test makes one. A tag
-  error inside the instant that the clear drops, and a lock lost again
-  between such a relock and the clear, are run by no test.
+  `COMMIT` read in those cycles could show it, and no test makes one.
 - The lane assumes that no sync is accepted in the 18 cycles before a drain
   that a lost lock starts. The specification does not forbid it, and no test
   runs it.
