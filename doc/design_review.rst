@@ -8,7 +8,7 @@ Each row gives the failing case, its severity, the fix now in
 ``doc/interface.rst`` or the design, and the test or run that covers it. A
 cover entry marked *planned* names a test that does not exist yet, and one
 marked *failing* names a test that exists but does not pass yet, so in both
-cases the fix is not yet shown to work. Rows R7 to R12 came from the tests
+cases the fix is not yet shown to work. Rows R7 to R13 came from the tests
 themselves.
 
 .. list-table::
@@ -229,6 +229,18 @@ themselves.
        reconfiguration with singles in flight meets other blocks' traffic
        at an instant drawn from the seed in ``tb_kgl_top_reconfig`` (seeds
        1 and 2)
+   * - R13
+     - A locked lane lost its lock after a commit reached it, and a sync
+       was accepted in phase 0, 1 or 2 within the 18 cycles before the
+       drain began. The lane derived the steps of those cycles from the
+       phase, counted one too many, and so counted one step too few of dead
+       time, or applied one step early after a busy block's hit.
+     - low
+     - The lane counts the steps of those cycles as they enter and leave
+       its step line, whatever syncs fall among them.
+     - ``tb_kgl_lane_sync_drain`` (syncs in every phase from before the
+       loss to after the drain began) and the assertion ``a_marker_ticks``
+       in ``kgl_hitdet_chk``
 
 Points that held when worked through: the history RAM slot schedule, the
 block builder's skid buffers, the link budget, two beats per single, and the
