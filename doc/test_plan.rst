@@ -110,7 +110,12 @@ stopped (``kgl_dpi_hold_merge``). It does so only once the coincidence queues
 are full and the slack behind them is used up, and lets go when the link
 opens again, with no traffic on the blocks under test in between. While the
 merge is held, every buffer outcome of a block that is alone in taking pool
-entries is exact.
+entries is exact. The held merge keeps its progress below the oldest single
+in the buffer, as the chip's must, so copies leave the delay line and prompt
+pairs are decided only as far as the merged stream allows. Records and delay
+line drops are therefore the same whenever the hold starts, and a test in
+which no block can be refused for space may hold the merge as soon as the
+queue can be full.
 
 The accounting identity is checked against the generator, not the model. The
 bench counts every pulse the traffic generator placed on a lane while the run
@@ -208,6 +213,26 @@ Tests
        against the model, then the stream, the counters and the identity of
        the other blocks.
      -
+   * - ``kgl_top_relock_apply_cycle``
+     - 16, 14, 128
+     - Block 2, driven by the test with its pedestals, takes 35 commits
+       with ``FRAME_PERIOD`` 0, each drained by instants from D. In seven
+       rounds the lane keeps its lock, and in 28 it loses the lock in
+       instant D + 8 and locks again on a tag 0 of cycle t0(D) + 121 to
+       t0(D) + 124, so the last drain instant ends in each of the cycles
+       t0(D) + 124 to t0(D) + 127 around the apply in A = t0(D) + 126. In
+       each set of seven rounds a read of ``COMMIT``, ``STATUS`` or
+       ``BLK_STATUS`` samples in A - 2, A - 1, A, A + 1 or A + 2, and a
+       ``BASELINE`` write that raises B from 2 to 4 completes in A - 2, A + 1
+       or A + 2. The pending bit of a read must equal the model's in the
+       cycle it samples, which must be set up to A - 1 and clear from A + 1
+       on. A read that samples in A is printed only, because the
+       specification does not say whether the apply cycle still shows the
+       commit. The model must settle with B = 4 after the write in A - 2 and
+       with B = 2 after the later ones, and the block's dead time, tag
+       errors, drain losses, status, ``COMMIT`` and ``BASELINE`` must equal
+       the model once it is idle again, then every counter at the end.
+     -
    * - ``kgl_top_pairs``
      - 16, 14, 128
      - Back-to-back pairs between random blocks under all pairs, kill all (with
@@ -274,6 +299,28 @@ Tests
        singles-list entries and snapshots must be dropped and reconciled,
        no single may be lost to buffer space, and the identity must hold.
      - 4
+   * - ``kgl_top_delay_backpressure``
+     - 16, 14, 128
+     - Long link backpressure while the delay line fills. The link is
+       stalled from the start of the traffic to instant 2,500. Blocks 8 to 15
+       fire together every 26 instants and pair with no block, so the line
+       of 1,024 samples overflows while the merge still runs. Four bursts of
+       four pairs on blocks 0 to 7 give 112 prompt records, which fill the
+       prompt queue and stop the merge. A probe burst of three pairs follows
+       before the first copy is due, and a control burst of two pairs about
+       300 instants later, each with an echo on the same blocks one delay
+       later. Their singles and the last flood singles wait in the stopped
+       merge, and the model's merge is held from its 64th prompt record until
+       the link opens. When the merge resumes, the probe singles find 256
+       copies due at or after their own time and are dropped, so their echo
+       pairs with nothing, while the control singles find room and their echo
+       gives delayed records. Reservations of 11 entries on the flood blocks
+       and a pool of 40 for the pair blocks keep every single in the buffer
+       wherever the chip's merge stops. The stream and every counter,
+       ``DELAY_LINE_DROPS`` included, must equal the model, the model must
+       drop singles that waited in the held merge, no block may lose a
+       single to buffer space, and the identity must hold.
+     -
    * - ``kgl_top_window_overflow``
      - 16, 14, 128
      - Four events on block 0, each a slow pulse (rise 2.0 samples), a small

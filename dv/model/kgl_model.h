@@ -314,6 +314,10 @@ struct kgl_block {
     int drain_steps;
     int drain_run_steps;
     int drain_dead;
+    int drain_clock;
+    int apply_early;
+    int staged;
+    struct kgl_model_block_config staged_config;
 
     /* baseline windows */
     int window_position;

@@ -565,6 +565,24 @@ static void merge_delayed(struct kgl_model *model, int all)
     }
 }
 
+/* The progress never passes a single that waits in the buffer, so with the
+ * merge held it stops below the oldest one. Copies and prompt decisions then
+ * wait for the singles the merge still owes. */
+static uint64_t merge_progress(const struct kgl_model *model, uint64_t progress)
+{
+    int b;
+
+    for (b = 0; b < model->num_blocks; b++) {
+        const struct kgl_model_single *head = kgl_fifo_at(&model->block[b].buffer, 0);
+
+        if (head != NULL && kgl_time_difference(head->time, progress) <= 0)
+            progress = (head->time - 1) & KGL_MODEL_TIME_MASK;
+    }
+    if (kgl_time_difference(progress, model->progress) < 0)
+        return model->progress;
+    return progress;
+}
+
 static void back_advance(struct kgl_model *model, int all)
 {
     uint64_t horizon = (model->count - KGL_MODEL_MERGE_BOUND) & KGL_MODEL_COUNT_MASK;
@@ -574,7 +592,7 @@ static void back_advance(struct kgl_model *model, int all)
     while ((all || !model->merge_held) && (b = next_release(model, horizon, all)) >= 0)
         release(model, b);
     if (!all)
-        model->progress = progress;
+        model->progress = merge_progress(model, progress);
 
     window_decide(model, &model->prompt, all);
     merge_delayed(model, all);
@@ -722,6 +740,8 @@ void kgl_model_reset(struct kgl_model *model)
         block->drain_after_hit = 0;
         block->drain_count = 0;
         block->clear_left = 0;
+        block->drain_clock = -1;
+        block->staged = 0;
         block->snapshot_jobs = 0;
         block->uncertain_split = 0;
         block->has_single = 0;
@@ -770,6 +790,8 @@ void kgl_model_apply_now(struct kgl_model *model, int block)
     if (block < 0 || block >= model->num_blocks)
         return;
     model->block[block].pending = 0;
+    model->block[block].drain_clock = -1;
+    model->block[block].staged = 0;
     kgl_lane_apply(model, block);
 }
 

@@ -6,6 +6,11 @@
 #define HISTORY_MASK (KGL_HISTORY - 1)
 #define RAW_MASK (KGL_RAW_RING - 1)
 
+/* Cycles from channel 3 of the first instant D of a drain by instants to its
+ * apply in t0(D) + 126 and to its clear in t0(D) + 128 */
+#define DRAIN_APPLY_CLOCK 123
+#define DRAIN_CLEAR_CLOCK 125
+
 /* Arithmetic */
 
 int32_t kgl_model_sat(int64_t value, int width)
@@ -111,7 +116,9 @@ void kgl_lane_apply(struct kgl_model *model, int b)
     int was_enabled = active->enable;
     int holdoff;
 
-    *active = block->shadow;
+    *active = block->staged ? block->staged_config : block->shadow;
+    block->staged = 0;
+    block->apply_early = 0;
     block->commit_taken = 0;
 
     /* clamp the window fields */
@@ -368,6 +375,7 @@ static int baseline_step(struct kgl_block *block, int quiet)
     return update;
 }
 
+/* Called at channel 3 of the first drain instant */
 static void start_drain(struct kgl_block *block)
 {
     block->mode = KGL_MODE_DRAIN;
@@ -377,6 +385,7 @@ static void start_drain(struct kgl_block *block)
     block->drain_steps = 0;
     block->drain_run_steps = 0;
     block->drain_dead = 0;
+    block->drain_clock = 0;
 }
 
 /* A drain by the time base lasts its 32 steps whatever the lock does */
@@ -384,6 +393,7 @@ static void start_timed_drain(struct kgl_block *block)
 {
     start_drain(block);
     block->drain_timed = 1;
+    block->drain_clock = -1;
 }
 
 /* A time base step starts a pending commit at a frame boundary, or at every
@@ -421,12 +431,45 @@ static void commit_decide(struct kgl_block *block)
         block->drain_after_hit = 1;
 }
 
+/* Lane side of the apply of a drain by instants, after its last drain instant.
+ * A lane that locked again out of phase can get there before cycle
+ * t0(D) + 126. It is cleared at once, because no instant of it completes
+ * before the clear in t0(D) + 128 anyway, and keeps the commit pending. */
+static void drain_apply(struct kgl_model *model, int b)
+{
+    struct kgl_block *block = &model->block[b];
+    int early = !block->staged && block->drain_clock >= 0 && block->drain_clock < DRAIN_APPLY_CLOCK;
+    int taken = block->commit_taken;
+
+    kgl_lane_apply(model, b);
+    if (early) {
+        block->commit_taken = taken;
+        block->apply_early = 1;
+    }
+}
+
+/* The apply of a drain by instants in cycle t0(D) + 126 takes the shadow as it
+ * stands then and clears the pending bit. The settings reach the lane after
+ * its last drain instant, whose arrivals are decided under the old ones. */
+static void drain_apply_cycle(struct kgl_model *model, int b)
+{
+    struct kgl_block *block = &model->block[b];
+
+    if (block->apply_early) {
+        kgl_lane_apply(model, b);
+        return;
+    }
+    block->staged_config = block->shadow;
+    block->staged = 1;
+    block->commit_taken = 0;
+}
+
 static void drain_step(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
 
     if (++block->drain_count >= KGL_MODEL_DRAIN_INSTANTS)
-        kgl_lane_apply(model, b);
+        drain_apply(model, b);
 }
 
 /* One sample instant of a locked lane */
@@ -688,11 +731,10 @@ static void lose_lock(struct kgl_model *model, int b)
                 (uint32_t)(block->drain_run_steps - block->drain_dead);
         block->drain_dead = block->drain_run_steps;
     } else if (block->mode == KGL_MODE_DRAIN) {
-        /* A drain by instants keeps its apply in cycle t0(D) + 126. This sample
-         * was due in slot expected_tag of instant D + drain_count. */
-        block->drain_left = 4 * (KGL_MODEL_DRAIN_INSTANTS - block->drain_count) - 2 -
-                            block->expected_tag;
-        block->clear_left = block->drain_left + 2;
+        /* A drain by instants keeps its apply in cycle t0(D) + 126 and its
+         * clear in t0(D) + 128, also after a relock out of phase */
+        block->drain_left = DRAIN_APPLY_CLOCK - block->drain_clock;
+        block->clear_left = DRAIN_CLEAR_CLOCK - block->drain_clock;
         if (block->drain_left <= 0) {
             block->drain_left = 0;
             kgl_lane_apply(model, b);
@@ -711,6 +753,9 @@ void kgl_lane_cycle(struct kgl_model *model, int b)
 
     if (block->drain_hold > 0)
         block->drain_hold--;
+    if (block->drain_clock >= 0 && block->drain_clock < DRAIN_CLEAR_CLOCK &&
+        ++block->drain_clock == DRAIN_APPLY_CLOCK)
+        drain_apply_cycle(model, b);
     if (block->drain_left > 0 && --block->drain_left == 0)
         kgl_lane_apply(model, b);
 

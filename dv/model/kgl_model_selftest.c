@@ -569,6 +569,62 @@ static void test_delay_line_edge(int fraction)
     kgl_model_free(model);
 }
 
+/* A full delay line whose copies stay through a long hold of the merge. Four
+ * singles at count 2400 wait in the buffer while the count passes every copy
+ * time, and each finds the 256 copies due from 3024 on, so it is dropped. A
+ * copy leaves only ahead of a later original, so the copy of the first single
+ * still meets block 3 at 3024 + 2/64. The model without the hold must agree. */
+static void run_held_line(int hold, uint32_t *drops, size_t *prompts, size_t *delayed,
+                          uint64_t *first_delayed)
+{
+    struct kgl_model *model = fresh(4, 14, 512);
+    const struct kgl_model_coinc *coinc;
+    int index;
+
+    model->global.delay = 1024;
+    model->global.window = 8;
+    for (index = 0; index < 256; index++)
+        inject(model, index % 4, 64 * (2000 + (uint64_t)index), 400);
+    run_cycles(model, 4 * 2300);
+    if (hold)
+        kgl_model_hold_merge(model, 1);
+    for (index = 0; index < 4; index++)
+        inject(model, index, 64 * 2400 + (uint64_t)index, 400);
+    run_cycles(model, 4 * 600);
+    inject(model, 3, 64 * 3024 + 2, 400);
+    run_cycles(model, 4 * 800);
+    kgl_model_hold_merge(model, 0);
+    run_cycles(model, 4 * 1600);
+    kgl_model_finish(model);
+
+    *drops = kgl_model_global_counter(model, KGL_GLOBAL_DELAY_LINE_DROPS);
+    *prompts = kgl_model_expect_count(model, KGL_CLASS_PROMPT, 0);
+    *delayed = kgl_model_expect_count(model, KGL_CLASS_DELAYED, 0);
+    coinc = kgl_model_coinc_peek(model, 1);
+    *first_delayed = coinc == NULL ? 0 : 1000u * (unsigned)coinc->a.block +
+                                            100u * (unsigned)coinc->b.block +
+                                            (unsigned)(coinc->time_difference + 50);
+    kgl_model_free(model);
+}
+
+static void test_delay_line_held(void)
+{
+    uint32_t drops[2];
+    size_t prompts[2];
+    size_t delayed[2];
+    uint64_t first[2];
+    int hold;
+
+    for (hold = 0; hold < 2; hold++)
+        run_held_line(hold, &drops[hold], &prompts[hold], &delayed[hold], &first[hold]);
+    for (hold = 0; hold < 2; hold++) {
+        CHECK_EQ(drops[hold], 4);
+        CHECK_EQ(prompts[hold], 6);
+        CHECK_EQ(delayed[hold], 1);
+        CHECK_EQ(first[hold], 352);
+    }
+}
+
 static void test_admission(void)
 {
     struct kgl_model *model = fresh(2, 14, 8);
@@ -1211,6 +1267,78 @@ static void test_commit_lock_loss(int skew, int valid_cycles, long apply_cycle)
     kgl_model_free(model);
 }
 
+/* Lane input of block 0 in one cycle, by the caller's tag */
+static void drive_cycle(struct kgl_model *model, int valid, int tag)
+{
+    kgl_model_lane(model, 0, valid, tag, 1000);
+    kgl_model_cycle(model, 0);
+}
+
+/* A drain by instants from D applies in cycle t0(D) + 126: the pending bit is
+ * clear from t0(D) + 127 on, and a shadow write that completes in t0(D) + 125
+ * is taken, one in t0(D) + 126 is not. With relock >= 0 the lock is lost in
+ * instant D + 8 and comes back on a tag 0 of cycle t0(D) + 121 + relock, so
+ * the last drain instant ends in t0(D) + 124 + relock. Cycles are counted from
+ * the first model cycle, 0. */
+static void test_drain_apply_cycle(int relock, int write_offset, int taken)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    long cycle = 0;
+    long first = -1;
+    long apply = -1;
+    long resume = -1;
+    int tag = 0;
+    int c;
+
+    config->m1 = 2;
+    config->trap_length = 2;
+    config->cft_delay = 1;
+    config->baseline_log = 0;
+    config->arrival_threshold = 500;
+    config->holdoff = 24;
+    for (c = 0; c < 4; c++)
+        config->channel[c].pedestal = 1000;
+    enable_now(model, 0);
+    for (; cycle < 4 * 20; cycle++, tag = (tag + 1) & 3)
+        drive_cycle(model, 1, tag);
+    CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_IDLE);
+    kgl_model_commit(model, 1);
+
+    for (; cycle < 4 * 120; cycle++) {
+        int valid = 1;
+
+        if (relock >= 0 && first >= 0 && cycle >= first + 33 && cycle < resume)
+            valid = 0;
+        if (cycle == resume)
+            tag = 0;
+        drive_cycle(model, valid, tag);
+        if (valid)
+            tag = (tag + 1) & 3;
+
+        /* channel 3 of D comes in t0(D) + 3, the cycle that enters the drain */
+        if (first < 0 && kgl_model_state(model, 0) == KGL_MODEL_DRAIN) {
+            first = cycle - 3;
+            apply = first + 126;
+            resume = first + 121 + relock;
+            kgl_model_shadow(model, 0)->holdoff = 24;
+        }
+        if (apply < 0)
+            continue;
+        if (cycle == apply + write_offset)
+            kgl_model_shadow(model, 0)->holdoff = 40;
+        if (cycle == apply - 1 || cycle == apply)
+            CHECK_EQ(kgl_model_pending(model), cycle == apply ? 0 : 1);
+        if (cycle == apply + 1)
+            CHECK_EQ(kgl_model_heff(model, 0), taken ? 40 : 24);
+    }
+    CHECK_EQ(first >= 0, 1);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_TAG_ERRORS), relock >= 0 ? 1 : 0);
+    CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_IDLE);
+    CHECK_EQ(kgl_model_heff(model, 0), taken ? 40 : 24);
+    kgl_model_free(model);
+}
+
 /* Packets, the register header and the checker */
 
 static void test_packets(void)
@@ -1358,6 +1486,8 @@ static void test_registers(void)
 
 int main(void)
 {
+    int relock;
+
     test_mwd_single();
     test_mwd_double();
     test_saturation();
@@ -1374,6 +1504,7 @@ int main(void)
     test_window_losses();
     test_delay_line_edge(32);
     test_delay_line_edge(63);
+    test_delay_line_held();
     test_admission();
     test_lanes();
     test_lane_rules(0);
@@ -1391,6 +1522,10 @@ int main(void)
     test_sync_drain(3, 135);
     test_commit_lock_loss(0, 1, 207);
     test_commit_lock_loss(1, 4, 215);
+    for (relock = -1; relock < 4; relock++) {
+        test_drain_apply_cycle(relock, -1, 1);
+        test_drain_apply_cycle(relock, 0, 0);
+    }
     test_packets();
     test_checker();
     test_registers();

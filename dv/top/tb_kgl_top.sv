@@ -73,6 +73,8 @@ module tb_kgl_top #(
   `KGL_TOP_TEST(kgl_top_relock_drain)
   `KGL_TOP_TEST(kgl_top_window_overflow)
   `KGL_TOP_TEST(kgl_top_commit_phase)
+  `KGL_TOP_TEST(kgl_top_delay_backpressure)
+  `KGL_TOP_TEST(kgl_top_relock_apply_cycle)
 
   // Every test starts at time 0, so none has started by now when the name is unknown
   initial begin

@@ -71,6 +71,8 @@ $(eval $(call top_test,kgl_top_relock,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_relock_drain,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_window_overflow,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_commit_phase,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_delay_backpressure,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_relock_apply_cycle,16 14 128,1 2))
 
 # One build per configuration
 TOP_BUILDS := $(addprefix top_,$(sort $(TOP_CONFIGS_BUILT)))

@@ -148,6 +148,7 @@ module kgl_top_bench
   int              result_rtl_data                             [RESULT_SLOTS];
   int              result_model_error                          [RESULT_SLOTS];
   int              result_model_data                           [RESULT_SLOTS];
+  longint unsigned result_cycle                                [RESULT_SLOTS];
   int              register_value                              [int];
   int              model_value                                 [int];
 
@@ -396,6 +397,7 @@ module kgl_top_bench
     end
     result_model_error[slot] = model_error;
     result_model_data[slot] = model_data;
+    result_cycle[slot] = cycle;
 
     expected_cycles = apb_spanned_reset ? ACCESS_CYCLES + 1 : ACCESS_CYCLES;
     if (apb_current.address == kgl_seq_global_address("table_data")) begin
@@ -709,6 +711,11 @@ module kgl_top_bench
     model_error = result_model_error[slot];
     model_data = result_model_data[slot];
   endtask
+
+  // Bench cycle in which the access of a finished ticket completed
+  function automatic longint unsigned apb_cycle(input int ticket);
+    return result_cycle[ticket%RESULT_SLOTS];
+  endfunction
 
   task automatic apb_access(input int kind, input int address, input int data, input int strobe,
                             output int rtl_error, output int rtl_data, output int model_error,

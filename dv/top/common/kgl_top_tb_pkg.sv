@@ -106,6 +106,10 @@ package kgl_top_tb_pkg;
     input int block,
     input int offset
   );
+  import "DPI-C" function int kgl_dpi_global_counter(
+    input int id,
+    input int address
+  );
   import "DPI-C" function int kgl_dpi_block_exact(
     input int id,
     input int block

@@ -190,16 +190,17 @@ built yet.
 - `kgl_top_commit_phase` starts every commit at a time base step with
   `FRAME_PERIOD` 0, so no test runs a commit started at a frame boundary at
   each of the four lane phases.
-- The C model follows the delay line rule only while the merge runs. With
-  the merge held (`kgl_top_overload` only), its progress keeps moving, so a
-  copy can leave its line ahead of a single released later. No test fills
-  the delay line with the merge held.
-- In a drain by instants whose lane locks again before cycle t0(D) + 126,
-  the model applies after the lane's last drain instant (cycle t0(D) + 124
-  to t0(D) + 127) instead of in t0(D) + 126. Only a settings write or a
-  `COMMIT` read in those cycles could show it, and no test makes one. A tag
-  error inside the instant that the clear drops, and a lock lost again
-  between such a relock and the clear, are run by no test.
+- The specification does not say whether a status read that samples in
+  the cycle of an apply still shows the commit as pending, nor whether a
+  shadow write that completes in the cycle before the apply, or in the
+  apply cycle itself, is applied. `kgl_top_relock_apply_cycle` leaves these
+  cases out. The model shows the commit in the apply cycle and applies a
+  write from the cycle before it in a drain by instants, but a drain by the
+  time base clears the bit in its apply cycle and leaves that write for the
+  next commit.
+- A tag error inside the instant that the clear of a drain by instants
+  drops, and a lock lost again between a relock and that clear, are run by
+  no test.
 - The lane assumes that no sync is accepted in the 18 cycles before a drain
   that a lost lock starts. The specification does not forbid it, and no test
   runs it.
