@@ -187,11 +187,11 @@ built yet.
   hold the merge depends on the traffic, and on seed 4 (not in the suite) it
   comes only after the apply, so the singles are held by the merge horizon
   alone. No port shows the hold, so the test does not check it.
-- The C model follows the delay line rule only while the merge runs. With
-  the merge held (`kgl_top_overload` only), its progress keeps moving, so a
-  copy can leave its line ahead of a single released later. No test fills
-  the delay line with the merge held.
-- In a drain by instants whose lane locks again before cycle t0(D) + 126,
-  the model applies after the lane's last drain instant (cycle t0(D) + 124
-  to t0(D) + 127) instead of in t0(D) + 126. Only a settings write or a
-  `COMMIT` read in those cycles could show it, and no test makes one.
+- The specification does not say whether a status read that samples in
+  the cycle of an apply still shows the commit as pending, nor whether a
+  shadow write that completes in the cycle before the apply, or in the
+  apply cycle itself, is applied. `kgl_top_relock_apply_cycle` leaves these
+  cases out. The model shows the commit in the apply cycle and applies a
+  write from the cycle before it in a drain by instants, but a drain by the
+  time base clears the bit in its apply cycle and leaves that write for the
+  next commit.
