@@ -73,6 +73,10 @@ module tb_kgl_top #(
   `KGL_TOP_TEST(kgl_top_relock_drain)
   `KGL_TOP_TEST(kgl_top_window_overflow)
   `KGL_TOP_TEST(kgl_top_commit_phase)
+  `KGL_TOP_TEST(kgl_top_channels)
+  `KGL_TOP_TEST(kgl_top_reject)
+  `KGL_TOP_TEST(kgl_top_frame_counts)
+  `KGL_TOP_TEST(kgl_top_list_shares)
 
   // Every test starts at time 0, so none has started by now when the name is unknown
   initial begin

@@ -71,6 +71,10 @@ $(eval $(call top_test,kgl_top_relock,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_relock_drain,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_window_overflow,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_commit_phase,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_channels,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_reject,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_frame_counts,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_list_shares,16 14 128,1 2))
 
 # One build per configuration
 TOP_BUILDS := $(addprefix top_,$(sort $(TOP_CONFIGS_BUILT)))

@@ -31,6 +31,10 @@ struct access {
 
 struct block_knobs {
     int pedestal[KGL_CHANNELS];
+    int gain[KGL_CHANNELS];
+    int inv_tau1[KGL_CHANNELS];
+    int inv_tau2_channel[KGL_CHANNELS];
+    int threshold[KGL_CHANNELS];
     int coarse_offset;
     int singles;
     int reject;
@@ -129,8 +133,13 @@ static void default_knobs(void)
     knob.walk = TABLE_PATTERN;
     knob.fine_offset = TABLE_PATTERN;
     for (b = 0; b < (int)KGL_MAX_BLOCKS; b++) {
-        for (c = 0; c < (int)KGL_CHANNELS; c++)
+        for (c = 0; c < (int)KGL_CHANNELS; c++) {
             knob.block[b].pedestal[c] = 0;
+            knob.block[b].gain[c] = -1;
+            knob.block[b].inv_tau1[c] = -1;
+            knob.block[b].inv_tau2_channel[c] = -1;
+            knob.block[b].threshold[c] = -1;
+        }
         knob.block[b].singles = 1;
         knob.block[b].bypass = 1;
         knob.block[b].holdoff = (int)KGL_BLK_HOLDOFF_RESET;
@@ -227,11 +236,35 @@ static int block_double(int block)
     return value >= 0 ? value : knobs()->double_mwd;
 }
 
-static int block_inv_tau2(int block)
+static int block_inv_tau2(int block, int channel)
 {
-    int value = knobs()->block[block].inv_tau2;
+    int value = knobs()->block[block].inv_tau2_channel[channel];
 
+    if (value < 0)
+        value = knobs()->block[block].inv_tau2;
     return value >= 0 ? value : knobs()->inv_tau;
+}
+
+/* Per-channel settings that fall back to the block-wide ones when negative */
+static uint32_t channel_gain(int block, int channel)
+{
+    int value = knobs()->block[block].gain[channel];
+
+    return value >= 0 ? (uint32_t)value : KGL_GAIN_ONE;
+}
+
+static uint32_t channel_inv_tau1(int block, int channel)
+{
+    int value = knobs()->block[block].inv_tau1[channel];
+
+    return (uint32_t)(value >= 0 ? value : knobs()->inv_tau);
+}
+
+static uint32_t channel_threshold(int block, int channel)
+{
+    int value = knobs()->block[block].threshold[channel];
+
+    return value >= 0 ? (uint32_t)value : scaled(knobs()->channel_threshold);
 }
 
 static uint32_t blk_ctrl_value(int block, int enable)
@@ -530,12 +563,14 @@ static void seq_blocks(void)
 
             channel = kgl_put32(channel, KGL_CHANNEL_PEDESTAL_MASK, KGL_CHANNEL_PEDESTAL_SHIFT,
                                 (uint32_t)block->pedestal[c]);
-            channel = kgl_put32(channel, KGL_CHANNEL_GAIN_MASK, KGL_CHANNEL_GAIN_SHIFT, KGL_GAIN_ONE);
+            channel = kgl_put32(channel, KGL_CHANNEL_GAIN_MASK, KGL_CHANNEL_GAIN_SHIFT,
+                                channel_gain((int)b, (int)c));
             write_reg(kgl_block_reg(b, KGL_BLK_CHANNEL(c)), channel);
-            write_reg(kgl_block_reg(b, KGL_BLK_INV_TAU1(c)), (uint32_t)k->inv_tau);
+            write_reg(kgl_block_reg(b, KGL_BLK_INV_TAU1(c)), channel_inv_tau1((int)b, (int)c));
             if (block_double((int)b))
-                write_reg(kgl_block_reg(b, KGL_BLK_INV_TAU2(c)), (uint32_t)block_inv_tau2((int)b));
-            write_reg(kgl_block_reg(b, KGL_BLK_THRESH(c)), scaled(k->channel_threshold));
+                write_reg(kgl_block_reg(b, KGL_BLK_INV_TAU2(c)),
+                          (uint32_t)block_inv_tau2((int)b, (int)c));
+            write_reg(kgl_block_reg(b, KGL_BLK_THRESH(c)), channel_threshold((int)b, (int)c));
         }
         write_reg(kgl_block_reg(b, KGL_BLK_WINDOWS), windows_value((int)b));
         write_reg(kgl_block_reg(b, KGL_BLK_CFT), cft_value());
@@ -786,6 +821,14 @@ int kgl_seq_set_block(int block, const char *key, int value)
     b = &knobs()->block[block];
     if (strncmp(key, "pedestal", 8) == 0 && key[8] >= '0' && key[8] <= '3' && key[9] == '\0')
         b->pedestal[key[8] - '0'] = value;
+    else if (strncmp(key, "gain", 4) == 0 && key[4] >= '0' && key[4] <= '3' && key[5] == '\0')
+        b->gain[key[4] - '0'] = value;
+    else if (strncmp(key, "inv_tau1_", 9) == 0 && key[9] >= '0' && key[9] <= '3' && key[10] == '\0')
+        b->inv_tau1[key[9] - '0'] = value;
+    else if (strncmp(key, "inv_tau2_", 9) == 0 && key[9] >= '0' && key[9] <= '3' && key[10] == '\0')
+        b->inv_tau2_channel[key[9] - '0'] = value;
+    else if (strncmp(key, "threshold", 9) == 0 && key[9] >= '0' && key[9] <= '3' && key[10] == '\0')
+        b->threshold[key[9] - '0'] = value;
     else if (strcmp(key, "coarse_offset") == 0)
         b->coarse_offset = value;
     else if (strcmp(key, "singles") == 0)
