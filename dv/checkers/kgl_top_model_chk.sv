@@ -119,6 +119,18 @@ module kgl_top_model_chk
     );
   endfunction
 
+  // Block, timing channel, arrival count, time and energy sum of a matched hit
+  function automatic void record_hit(input int model, input int block, input kgl_hit_t hit);
+    int energy_sum;
+    energy_sum = 0;
+    for (int channel = 0; channel < 4; channel++) begin
+      energy_sum += channel_energy(hit, channel);
+    end
+    $fdisplay(hit_record_file, "%0d %0d %0d %0d %0d", block, hit.timing_channel,
+              kgl_dpi_hit_arrival(model, block), longint'(hit.time_stamp), energy_sum);
+    hit_record_clear[block] = kgl_dpi_hit_arrival(model, block) - kgl_dpi_hit_instant(model, block);
+  endfunction
+
   // Hits in order per block, paired by time
   function automatic void match_hits(input int model, input int block);
     while (hit_queue[block].size() > 0 && kgl_dpi_hit_count(model, block) > 0) begin
@@ -140,6 +152,9 @@ module kgl_top_model_chk
                                               expected));
         end else begin
           hits_matched++;
+          if (hit_record_file != 0) begin
+            record_hit(model, block, hit_queue[block][0]);
+          end
         end
         void'(hit_queue[block].pop_front());
         kgl_dpi_hit_pop(model, block);

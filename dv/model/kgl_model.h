@@ -168,6 +168,7 @@ struct kgl_model_global_config {
 struct kgl_model_hit {
     uint64_t time;
     uint64_t arrival_count;
+    uint64_t arrival_instant;
     int32_t energy[KGL_MODEL_CHANNELS];
     int timing_channel;
     unsigned qualified;
@@ -538,6 +539,7 @@ int kgl_dpi_delay_line_edge(int id, int offset, int dropped);
 int kgl_dpi_hit_count(int id, int block);
 long long kgl_dpi_hit_time(int id, int block);
 long long kgl_dpi_hit_arrival(int id, int block);
+long long kgl_dpi_hit_instant(int id, int block);
 int kgl_dpi_hit_energy(int id, int block, int channel);
 int kgl_dpi_hit_timing_channel(int id, int block);
 int kgl_dpi_hit_qualified(int id, int block);

@@ -793,6 +793,14 @@ long long kgl_dpi_hit_arrival(int id, int block)
     return hit == NULL ? -1 : (long long)hit->arrival_count;
 }
 
+/* Arrival instant counted from the first instant after the block's last clear */
+long long kgl_dpi_hit_instant(int id, int block)
+{
+    const struct kgl_model_hit *hit = hit_of(id, block);
+
+    return hit == NULL ? -1 : (long long)hit->arrival_instant;
+}
+
 int kgl_dpi_hit_energy(int id, int block, int channel)
 {
     const struct kgl_model_hit *hit = hit_of(id, block);

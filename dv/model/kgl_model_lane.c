@@ -312,6 +312,7 @@ static void finish_hit(struct kgl_model *model, int b)
     record.time = (64 * hit->crossing_count[best] - (uint64_t)hit->fraction[best] +
                    (uint64_t)(int64_t)walk) & KGL_MODEL_TIME_MASK;
     record.arrival_count = hit->arrival_count;
+    record.arrival_instant = hit->arrival;
     for (c = 0; c < KGL_MODEL_CHANNELS; c++)
         record.energy[c] = (int32_t)hit->energy[c];
     record.timing_channel = best;

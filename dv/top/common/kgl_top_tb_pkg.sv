@@ -51,6 +51,10 @@ package kgl_top_tb_pkg;
     input int id,
     input int block
   );
+  import "DPI-C" function longint kgl_dpi_hit_instant(
+    input int id,
+    input int block
+  );
   import "DPI-C" function int kgl_dpi_hit_energy(
     input int id,
     input int block,
@@ -235,6 +239,12 @@ package kgl_top_tb_pkg;
   localparam int REG_BLOCK_STATUS = 5;
   localparam int REG_STATUS = 6;
   localparam int WARNINGS = 8;
+
+  // Hit records of the chip that match the model, written by the record
+  // checker while the file is open, and per block the count of the first
+  // instant after the clear that the last recorded hit followed
+  int hit_record_file = 0;
+  longint hit_record_clear[64] = '{default: -1};
 
   localparam int PACKET_SINGLE = 0;
   localparam int PACKET_PROMPT = 1;
