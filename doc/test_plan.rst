@@ -92,10 +92,10 @@ time of the later single, so the rest of the stream is still compared.
 Singles-list packets must match per block and in order, where an entry
 the chip dropped is skipped. Frame marks are checked for their structure and
 rising numbers, and each mark's number must be one of the model's boundaries
-(numbers the chip merged are skipped). The boundary time and the counts in a
-mark are not compared. The time differs from the model by one sample in some
-runs, because the specification does not say which instant of the run-bit
-write starts the frame count. Packets of different classes may come in any order.
+(numbers the chip merged are skipped), with the boundary time of that
+boundary. The model does not predict the counts in a mark, so
+``kgl_top_frame_counts`` checks them against the delivered singles and the
+registers. Packets of different classes may come in any order.
 
 Counters read at the end of a run must equal the model's, with these
 exceptions. Where the model marks a block's buffer split as uncertain, only
@@ -377,13 +377,208 @@ Tests
        all blocks within a few instants. No single may be late, and
        counters, stream and identity must match the model.
      - 3
+   * - ``kgl_top_channels``
+     - 16, 14, 128
+     - Every channel with its own gain (12,000 to 24,000, where 16,384 is
+       1.0), decay constant (``INV_TAU1`` within 1,500 of the matched 13,059)
+       and threshold, and double MWD on every third block with a second decay
+       of its own per channel (``INV_TAU2`` 0 to 3,000), all drawn from the
+       seed. Pulses and pairs on every block, compared hit by hit, single by
+       single and record by record with the model, and the identity.
+     -
+   * - ``kgl_top_reject``
+     - 16, 14, 128
+     - Pile-up rejected on the even blocks and flagged on the odd ones, with
+       a second pulse 9 to 18 instants after two arrivals in five, beyond the
+       pulse-pair resolution and inside the hold-off. Stream, counters and
+       identity against the model. No delivered single of a rejecting block
+       may carry the pile-up flag, every flagging block must deliver flagged
+       singles, and every block must count pile-up.
+     -
+   * - ``kgl_top_frame_counts``
+     - 16, 14, 128
+     - Frames every 1,500 instants with pairs on every block and token
+       buckets on blocks 2 and 5. The ``ACCEPTED`` of each block in a mark
+       must lie between its delivered singles more than 257 samples before
+       the boundary and those before the boundary, ``DEAD_TIME`` may not
+       exceed the counts since the run started, and no count may fall from
+       one mark to the next. Then, with the chip quiet and the run bit still
+       set, the next two marks must carry ``ACCEPTED``, ``PILEUP``, ``LOSS``
+       and ``DEAD_TIME`` exactly as the registers read them.
+     -
+   * - ``kgl_top_list_shares``
+     - 16, 14, 128
+     - Coincidences and frame marks off, and a link of 2 beats in 72 cycles.
+       First the singles list alone, with singles weights 1 and 2 (block 0
+       written as 0, which counts as 1) and pulses at 600 k/s per unit of
+       weight, until the lightest block has delivered 200 singles. Every
+       block must drop list entries, and its share of the delivered singles
+       must be within 5% of its weight share, the bound of target 3. Then
+       32-word snapshots on every block with ``QUANTUM_SNAPSHOT`` at 192 and
+       ``QUANTUM_SINGLES`` at 64, where the singles list must take 64/256 of
+       10,240 delivered beats within 5%.
+     -
+   * - ``kgl_top_accuracy``
+     - 16, 14, 128
+     - Target 1 through the whole chip. The isolated-pulse sweep from 5% to
+       95% of full scale runs on block 0 (115 pulses), whose raw codes are
+       recorded from before its enable, and the record checker writes every
+       hit that matches the model with its arrival. ``kgl_accuracy.py`` then
+       compares these hits bit for bit with its fixed-point chain and
+       measures the CFT time error and the energy error against its
+       double-precision chain.
+     -
 
 The build column gives ``NUM_BLOCKS``, ``SAMPLE_WIDTH`` and ``MERGE_DEPTH``.
 Every value the requirements name for the three parameters is built by at
 least one test in ``make test``: 4, 16 and 32 blocks, 12, 14 and 16-bit
 samples, and merge depths of 64, 128 and 512.
-Review cases 2, 6 and R3 have no top-level test yet, and neither do tag
-errors or stuck channels.
+Review cases 2, 6 and R3 have no top-level test yet.
+
+Features at the top level
+-------------------------
+
+Every feature of the requirements is run by at least one top-level test, and
+its outcome reaches a check: the model comparison of hits, singles, records,
+counters and register reads, the accounting identity, or a rule that the test
+works out itself. The table names for each feature the tests that switch it on
+and what they check. A test that only runs through a feature with its reset
+setting is not named for it. Where a line names no test, the gap is said
+plainly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Top-level tests
+   * - sample lanes with a TDM tag, lock and tag errors
+     - every test (lock after each enable), ``kgl_top_time`` and
+       ``kgl_top_static`` (lane skew 0 to 3), ``kgl_top_counters`` (tag errors
+       counted against the model), ``kgl_top_relock``,
+       ``kgl_top_relock_drain``
+   * - sync that loads the 48-bit time base
+     - ``kgl_top_time`` (loaded count read back and the singles after it
+       compared, syncs ignored in a run and with singles in flight),
+       ``kgl_top_static``, ``kgl_top_isolation``, ``kgl_top_commit_phase``
+       (sync with a skewed lane)
+   * - APB4 registers, wait states and ``pslverr``
+     - ``kgl_top_reset`` (every error case, reset values), every test (each
+       access against the model)
+   * - 64-bit AXI4-Stream output
+     - every test (held beats, ``tlast``, packet lengths), ``kgl_top_reset_stall``
+   * - pedestal per channel
+     - every test (the generator's pedestals differ per channel)
+   * - gain per channel
+     - ``kgl_top_channels``
+   * - overrange and stuck-channel detection
+     - ``kgl_top_counters`` (flags, ``OVERRANGE`` and ``STUCK_EVENTS`` on
+       several blocks), ``kgl_top_reset`` (overrange codes in the first cycle)
+   * - MWD with a decay constant per channel
+     - ``kgl_top_channels``, every test with the matched decay
+   * - single or double MWD per block
+     - ``kgl_top_channels`` (double with a second decay per channel),
+       ``kgl_top_counters`` (double without it)
+   * - trapezoid and protection gap
+     - every test (energies against the model), ``kgl_top_counters`` (gap and
+       length per block), ``kgl_top_window_overflow``
+   * - baseline over hit-free windows
+     - every test, ``kgl_top_reconfig`` and ``kgl_top_commit_phase`` (``B``
+       changed by a commit)
+   * - bipolar CFT, zero-crossing search, 1/64 sample
+     - every test (hit times bit for bit), ``kgl_top_snapshot`` and
+       ``kgl_top_window_overflow`` (d = 8), ``kgl_top_accuracy``
+   * - walk correction table
+     - ``kgl_top_chain``, ``kgl_top_late``, ``kgl_top_window_overflow``
+   * - trigger, energy pick and pile-up flag
+     - every test, ``kgl_top_reject`` (flagged singles delivered)
+   * - pile-up reject per block
+     - ``kgl_top_reject``
+   * - energy sum and Anger position with the reciprocal
+     - every test (energy, X and Y of every single), ``kgl_top_counters``
+       (sums at or below 0)
+   * - 64 x 64 position table per block
+     - ``kgl_top_chain``, ``kgl_top_counters``, ``kgl_top_late``,
+       ``kgl_top_window_overflow``
+   * - per-crystal gain and time offset, disabled crystal
+     - ``kgl_top_chain``, ``kgl_top_counters``, ``kgl_top_late`` (offsets at
+       their limit)
+   * - token-bucket admission
+     - ``kgl_top_chain``, ``kgl_top_overload``, ``kgl_top_isolation``,
+       ``kgl_top_frame_counts``
+   * - reserved entries and shared pool
+     - ``kgl_top_overload``, ``kgl_top_overload_unsynced``
+   * - 16-way merge with a watermark
+     - every test (records in merged order against the model),
+       ``kgl_top_holdoff32`` (32 blocks)
+   * - late single dropped and counted
+     - ``kgl_top_late`` and ``kgl_top_holdoff32`` check that ``LATE_DROP``
+       stays 0 at the longest paths. No legal setting makes a single late, so
+       no test makes the counter count.
+   * - prompt and delayed windows, delay up to 1,024 samples
+     - ``kgl_top_pairs`` (256), ``kgl_top_backlog``, ``kgl_top_long_stall``
+       and ``kgl_top_coinc_loss`` (1,024)
+   * - block-pair map
+     - ``kgl_top_pairs``, ``kgl_top_coinc_loss``, ``kgl_top_overload``
+   * - energy window
+     - ``kgl_top_pairs``
+   * - all pairs, kill all and highest energy
+     - ``kgl_top_pairs`` (prompt and delayed), ``kgl_top_coinc_loss``,
+       ``kgl_top_window_overflow``
+   * - deficit round robin across the classes by their quanta
+     - ``kgl_top_list_shares`` (singles list against snapshots)
+   * - per-block weights, snapshots
+     - ``kgl_top_snapshot`` (target 3)
+   * - per-block weights, singles list
+     - ``kgl_top_list_shares`` (weights 0, 1 and 2). A block queue holds 8
+       singles, the quantum of weight 2, so a larger weight raises a
+       backlogged block's share only by what arrives during its own visit.
+       No test runs weights above 2 against a share.
+   * - coincidences never displaced by lower classes
+     - ``kgl_top_long_stall``, ``kgl_top_snapshot`` (no single lost behind
+       snapshots), and ``kgl_egress_chk`` in every test
+   * - frame marks that carry counters
+     - ``kgl_top_frame_counts``, every test with frames (numbers and
+       boundary times against the model)
+   * - shadow settings applied per block after its drain
+     - ``kgl_top_reconfig``, ``kgl_top_commit_phase``, ``kgl_top_relock`` and
+       ``kgl_top_relock_drain`` (frame boundaries every 64 instants),
+       ``kgl_top_overload``, ``kgl_top_counters``. A commit started at a frame
+       boundary at each of the four lane phases is run by no test.
+   * - loss, pile-up and dead-time counters per block
+     - every test (read at the end against the model), ``kgl_top_counters``
+       (read in the run as well)
+   * - 4 to 32 blocks, 12 to 16 bits, merge depth 64 to 512
+     - ``kgl_top_sweep_small`` (4, 12, 64), ``kgl_top_holdoff32`` and
+       ``kgl_top_late`` (32, 16, 512), ``kgl_top_reconfig`` (32, 12, 64)
+   * - target 1, timing and energy accuracy
+     - ``kgl_top_accuracy``, ``kgl_top_chain`` (sweep bit for bit against the
+       model)
+   * - target 2, throughput and accounting
+     - ``kgl_top_target2``
+   * - target 3, fair sharing
+     - ``kgl_top_snapshot``
+   * - target 4, isolation
+     - ``kgl_top_isolation``
+   * - timestamp wrap inside a coincidence window
+     - ``kgl_top_time``, ``kgl_top_reconfig`` (prompt and delayed records
+       across the wrap)
+   * - equal timestamps from two blocks
+     - ``kgl_top_time``
+   * - pile-up inside the CFT delay
+     - ``kgl_top_snapshot``
+   * - a block reconfigured with singles in flight
+     - ``kgl_top_reconfig``, ``kgl_top_relock``
+   * - long link backpressure while the delayed window fills
+     - ``kgl_top_backlog``, ``kgl_top_long_stall``. The delay line filled
+       while the merge is held is run by no test.
+   * - reset in mid-traffic and an access in the first cycle after it
+     - ``kgl_top_reset`` (random backpressure), ``kgl_top_reset_stall``
+       (packet half sent with ``tready`` low). The chip has one reset.
+   * - merged stream in order, every single consumed or counted, every pair
+       once
+     - every test (rising times per block, the singles-list reconciliation,
+       records against the model)
 
 Snapshots and targets 3 and 4
 -----------------------------
@@ -1208,6 +1403,36 @@ target runs gave these figures:
      - equal (536 accepted, 10,434 pile-up, 642 without a token, 1,944
        without a time)
      - ``make target4``
+
+The five tests that the feature table added were run on seeds 1 and 2 in
+one build of the working tree, at the length that ``make test`` runs them,
+and every run passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed 1
+     - Seed 2
+   * - ``kgl_top_channels``
+     - 1,580 hits and 1,577 singles matched, 427 prompt and 141 delayed
+       records
+     - 1,523 hits and 1,493 singles matched, 420 prompt and 128 delayed
+       records
+   * - ``kgl_top_reject``
+     - 1,671 singles, 823 pile-up counts on the rejecting blocks
+     - 1,631 singles, 704 pile-up counts on the rejecting blocks
+   * - ``kgl_top_frame_counts``
+     - 10 marks during the traffic and 2 while quiet
+     - the same
+   * - ``kgl_top_list_shares``
+     - block shares 0.987 to 1.001 of the weight share (4,889 singles), the
+       singles list at 0.993 of its quantum share
+     - block shares 0.992 to 1.001, the singles list at 0.993
+   * - ``kgl_top_accuracy``
+     - 115 hits bit for bit, RMS time error 0.0099 sample, largest energy
+       error 0.063%
+     - 115 hits bit for bit, 0.0088 sample, 0.051%
 
 Formal proofs
 -------------
