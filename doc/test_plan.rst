@@ -438,13 +438,13 @@ Review cases 2, 6 and R3 have no top-level test yet.
 Features at the top level
 -------------------------
 
-Every feature of the requirements is run by at least one top-level test, and
-its outcome reaches a check: the model comparison of hits, singles, records,
-counters and register reads, the accounting identity, or a rule that the test
-works out itself. The table names for each feature the tests that switch it on
-and what they check. A test that only runs through a feature with its reset
-setting is not named for it. Where a line names no test, the gap is said
-plainly.
+The table maps each feature of the requirements to the top-level tests that
+switch it on and carry its outcome to a check: the model comparison of hits,
+singles, records, counters and register reads, the accounting identity, or a
+rule that the test works out itself. A test that only passes through a
+feature at its reset setting is not named for it. Every feature has such a
+test except the counting of a late single, which no legal setting reaches,
+and the lines below also name the parts of features that no test runs.
 
 .. list-table::
    :header-rows: 1
@@ -473,7 +473,7 @@ plainly.
      - ``kgl_top_channels``
    * - overrange and stuck-channel detection
      - ``kgl_top_counters`` (flags, ``OVERRANGE`` and ``STUCK_EVENTS`` on
-       several blocks), ``kgl_top_reset`` (overrange codes in the first cycle)
+       several blocks)
    * - MWD with a decay constant per channel
      - ``kgl_top_channels``, every test with the matched decay
    * - single or double MWD per block
@@ -561,8 +561,9 @@ plainly.
    * - target 4, isolation
      - ``kgl_top_isolation``
    * - timestamp wrap inside a coincidence window
-     - ``kgl_top_time``, ``kgl_top_reconfig`` (prompt and delayed records
-       across the wrap)
+     - ``kgl_top_reconfig`` (a prompt and a delayed record whose two times
+       lie on both sides of the wrap are required), ``kgl_top_time`` (the
+       wrap inside a run)
    * - equal timestamps from two blocks
      - ``kgl_top_time``
    * - pile-up inside the CFT delay
