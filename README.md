@@ -239,4 +239,4 @@ built yet.
   weight 2 only what arrives during its own visit, so its share falls short
   of its weight. In a run of `kgl_top_list_shares` with weights 1 to 4 and
   every queue backlogged, the blocks delivered singles in the ratio
-  1 : 1.96 : 2.08 : 2.12. The test now checks weights 0 to 2 only.
+  1 : 1.96 : 2.08 : 2.12, so the test checks weights 0 to 2 only.
