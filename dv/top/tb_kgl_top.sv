@@ -76,6 +76,11 @@ module tb_kgl_top #(
   `KGL_TOP_TEST(kgl_top_commit_frame)
   `KGL_TOP_TEST(kgl_top_delay_backpressure)
   `KGL_TOP_TEST(kgl_top_relock_apply_cycle)
+  `KGL_TOP_TEST(kgl_top_channels)
+  `KGL_TOP_TEST(kgl_top_reject)
+  `KGL_TOP_TEST(kgl_top_frame_counts)
+  `KGL_TOP_TEST(kgl_top_list_shares)
+  `KGL_TOP_TEST(kgl_top_accuracy)
 
   // Every test starts at time 0, so none has started by now when the name is unknown
   initial begin
