@@ -269,12 +269,23 @@ settle.
 The clear of such an apply meets the sample of the apply cycle. A relocked
 lane whose instants are out of phase with the time base is then in the middle
 of an instant. That instant is dropped, because its last samples belong to the
-new settings, and the lane waits for the next tag 0 without a tag error. For
-example, with the start step in cycle S and a relock on a tag 0 in cycle S + 1,
-the drain instants start in cycles S + 1 to S + 121, and the instant that
-starts in S + 125 is lost because its channel 3 comes in the apply cycle. A
-lane in phase expects tag 0 in the apply cycle, so a sample there that is not
-a valid tag 0 is an ordinary tag error.
+new settings. For example, with the start step in cycle S and a relock on a
+tag 0 in cycle S + 1, the drain instants start in cycles S + 1 to S + 121, and
+the instant that starts in S + 125 is lost because its channel 3 comes in the
+apply cycle.
+
+The ingress takes every clear before its tag check, after either kind of
+drain and whether the lane is in phase or not. A valid tag 0 in the cycle of
+the clear starts a fresh instant (age 0) and keeps or takes the lock, and any
+other sample sends an unlock marker instead of a tag error, so the lane waits
+for the next tag 0. A lane in phase that sees no valid tag 0 there therefore
+records no tag error either. An out-of-phase lane that locks on that tag 0
+hands a fresh channel 0 to the MWD right behind the channels of its dropped
+instant, with no marker between them. Every register file reads zero for an
+instant of age 0, so the dropped channels leave nothing behind.
+``kgl_hitdet_input_chk`` allows this restart of the rotation only in drain or
+unlocked with no hit leaving, which is where a clear can happen, and the M06
+proof assumes the same.
 
 A commit that was written during a drain by instants stays pending through it.
 When the lane has lost its lock in that drain, the first start from its apply
@@ -397,6 +408,10 @@ channel 0 is on ``lane_sample``.
    * - drain to settle, relock to settle
      - the first instant after the clear
      - t0(k) + 22
+   * - unlocked to drain, relock in a drain by instants whose loss shows
+       after the apply
+     - the first instant after the relock
+     - t0(k) + 22
    * - to unlocked or disabled
      - none
      - 19 cycles after the sample that broke the lock, or that met the
@@ -433,9 +448,16 @@ apply (``t0(D) + 126``), because the tag error marker changes the state only
 once ``apply_done_q`` is set. A marker that reaches the block stage after the
 apply shows at once, which is the case from channel 0 of D + 27 on. An earlier
 loss shows when the clear of the apply meets channel 0 of D + 32 and finds the
-lane still unlocked. In a drain by the time base a tag error marker leaves the
-state at drain as long as it comes from before the apply (``timed_block``), so
-the instants of a quick relock just before the apply stay drain instants.
+lane still unlocked. A relock before the apply brings instants of the old
+epoch, and those are drain instants. When the loss already shows as unlocked,
+the first of them takes the state back to drain (``drain_relock``) and sets
+``apply_done_q`` again, so the first instant of the new epoch starts the
+settle. For example, with a loss in cycle t0(D) + 117 and a relock on the tag 0
+of t0(D) + 120, the state shows unlocked from t0(D) + 136, drain from
+t0(D) + 142 and settle from t0(D) + 150. In a drain by the time base a tag
+error marker leaves the state at drain as long as it comes from before the
+apply (``timed_block``), so the instants of a quick relock just before the
+apply stay drain instants.
 
 ``lane_ctrl_events`` carries one record per cycle, and each event is counted
 in exactly one cycle. Arrival outcomes, dead instants and abandoned hits are
@@ -497,7 +519,8 @@ the ring with channel 3, in cycle t0(n) + 7. Every instant of a locked lane is
 written and the ring is never stopped. The time count is caught at every valid
 tag-0 sample and kept at stage 4 in an eight-entry table by instant number,
 from which the hit takes ``TS(a)``. A second tag 0 inside an instant is a tag
-error that abandons it, so the table always holds the count of channel 0.
+error that abandons it, or meets a clear that drops it, so the table holds the
+count of channel 0 for every instant that completes.
 
 Windows
 ~~~~~~~

@@ -175,10 +175,11 @@ tag 0 to tag 3 are one sample instant.
 A lane starts *unlocked* when its block is enabled. It locks on the first
 cycle with ``lane_valid`` high and tag 0, and that sample starts its first
 instant. A locked lane records a *tag error* in any cycle whose
-``lane_valid`` is low or whose tag is not the expected one. It then counts one
-in ``TAG_ERRORS``, abandons the instant in progress, becomes unlocked and waits
-for the next valid tag-0 sample. An open hit is abandoned and counted as a
-drain loss. On relocking, the block clears its filter state and settles as
+``lane_valid`` is low or whose tag is not the expected one, except in the cycle
+whose sample meets the clear of an apply (see Reconfiguration). It then counts
+one in ``TAG_ERRORS``, abandons the instant in progress, becomes unlocked and
+waits for the next valid tag-0 sample. An open hit is abandoned and counted as
+a drain loss. On relocking, the block clears its filter state and settles as
 after an apply (see Reconfiguration). Samples of a disabled block and samples
 received while unlocked are ignored and counted nowhere. A bad cycle that
 carries a valid tag 0 does not relock in that cycle.
@@ -1285,11 +1286,9 @@ lock lost again inside the drain leaves the apply in the cycle of the 32nd
 step. At that loss the dead time of the drain is raised, where it is lower, to
 the number of its steps so far that had ``CTRL.RUN`` set in the cycle before
 them, and each later step counts as before. The apply clears the relocked lane
-like any other, and the clear meets the sample received in the apply cycle.
-When that sample is not a valid tag 0, the lane waits for the next one without
-a tag error, and the first lock after the apply starts the settle. An instant
-whose channel-3 sample is received in the apply cycle or later is cut by that
-clear. It is not a drain instant, so an arrival in it has no outcome and it
+like any other, and its clear meets the sample received in the apply cycle. An
+instant whose channel-3 sample is received in the apply cycle or later is cut
+by that clear. It is not a drain instant, so an arrival in it has no outcome and it
 counts no dead time. For example, a lane whose tag 0 comes one cycle after
 each step and that locks again one cycle after the first step of the drain
 counts that step and 30 drain instants as dead time while ``CTRL.RUN`` is set,
@@ -1309,12 +1308,22 @@ instants received after it whose channel-3 sample comes in cycle
 ``t0(D) + 127`` or earlier are drain instants. Dead time then counts the drain
 instants received, and each step whose cycle is at most ``t0(D) + 124`` and
 falls while the lane is unlocked, that is after the cycle of the sample that
-broke the lock and up to the cycle of the relock, that cycle included. The
-clear meets the sample received in cycle ``t0(D) + 128``, and the first lock
-from that sample on starts the settle. A lane that locked again before that
-cycle and is inside an instant there (for example after a relock on a tag 0 of
-cycle ``t0(D) + 126``) drops that instant without an outcome, dead time or tag
-error, and its next tag 0 starts the settle.
+broke the lock and up to the cycle of the relock, that cycle included. While
+the lane is unlocked, ``BLK_STATUS`` shows drain up to the apply and unlocked
+after it, until the lane locks again. The drain instants after a relock show
+drain. The clear of this apply meets the sample received in cycle
+``t0(D) + 128``.
+
+The clear of an apply acts before the lock check of the sample it meets, in
+every lane that the apply leaves enabled. An instant still in progress in that
+cycle is dropped without an outcome, dead time or tag error. A valid tag 0
+locks the lane and starts the first instant after the clear, which is the
+first instant of the settle. Any other sample records no tag error either, and
+the lane waits unlocked for the next valid tag 0, whose lock starts the
+settle. For example, a lane that locked again on a tag 0 of cycle
+``t0(D) + 126`` is inside an instant in cycle ``t0(D) + 128``. A valid tag 0
+there locks it at once, and a sample with tag 2 leaves it unlocked without a
+tag error.
 
 Settle has a fill phase of ``m + L + d`` instants (with the new settings), then
 a baseline phase that ends with the instant of the first baseline update after

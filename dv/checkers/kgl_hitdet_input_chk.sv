@@ -25,6 +25,7 @@ module kgl_hitdet_input_chk
   logic [CHANNEL_W-1:0] channel_q;
   logic [SEQ_W-1:0] seq_q;
   logic sample;
+  logic restart;
   logic [SEQ_W-1:0] seq_expected;
 
   // Heff and pick offset fields change only while no hit is open or leaving.
@@ -49,9 +50,15 @@ module kgl_hitdet_input_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !started_q || (lengths_now == lengths_q) || quiescent_q);
 
-  // Samples at s15 keep the tag rotation, and a marker restarts it
+  // Samples at s15 keep the tag rotation, and a marker restarts it. A clear
+  // can also drop an instant in progress and start a fresh one, which is
+  // allowed only in drain or unlocked with no hit leaving, where the lane
+  // meets a clear.
   assign sample = mwd_lane_token_s15.kind == TOKEN_SAMPLE;
   assign seq_expected = (channel_q == '0) ? seq_q + 1'b1 : seq_q;
+  assign restart = sample && (mwd_lane_token_s15.channel == '0) &&
+      (mwd_lane_token_s15.age == '0) && (mwd_lane_token_s15.seq == seq_q + 1'b1) &&
+      (leave_q == '0) && ((state_q == BLOCK_DRAIN) || (state_q == BLOCK_UNLOCKED));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,7 +72,7 @@ module kgl_hitdet_input_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !sample ||
+  assert property (@(posedge clk) disable iff (!rst_n) !sample || restart ||
       ((mwd_lane_token_s15.channel == channel_q) && (mwd_lane_token_s15.seq == seq_expected)));
 
 endmodule

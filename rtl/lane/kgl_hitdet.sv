@@ -22,7 +22,6 @@ module kgl_hitdet
     output logic lane_ctrl_commit_ack,
     output logic lane_ctrl_apply,
     output logic hitdet_ingress_clear,
-    output logic hitdet_ingress_clear_timed,
     input  logic ingress_hitdet_locked,
 
     // Instant tokens, arrivals and channel triggers
@@ -186,6 +185,7 @@ module kgl_hitdet
   logic fresh;
   logic show_now;
   kgl_block_state_e state_block;
+  logic drain_relock;
   logic settle_entry;
   kgl_block_state_e state_settle;
   logic decide;
@@ -421,10 +421,14 @@ module kgl_hitdet
   assign show_now = show_q == SHOW_W'(1);
   assign state_block = show_now ? BLOCK_DRAIN : state_q;
 
-  // A fresh instant ends a drain only when it is the one the apply started
-  assign settle_entry = step && fresh && (state_block != BLOCK_DISABLED) &&
+  // A fresh instant ends a drain only when it is the one the apply started.
+  // One from before the apply is a drain instant, and it takes the state back
+  // to drain when the lock loss ahead of it already showed as unlocked.
+  assign drain_relock = step && fresh && (state_block == BLOCK_UNLOCKED) &&
+      (block_s18.epoch != lane_epoch);
+  assign settle_entry = step && fresh && !drain_relock && (state_block != BLOCK_DISABLED) &&
       ((state_block != BLOCK_DRAIN) || (apply_done_q && (block_s18.epoch == lane_epoch)));
-  assign state_settle = settle_entry ? BLOCK_SETTLE : state_block;
+  assign state_settle = settle_entry ? BLOCK_SETTLE : (drain_relock ? BLOCK_DRAIN : state_block);
 
   // The commit is decided at the instant the controller took it in, and an
   // idle block drains from that instant on
@@ -695,6 +699,12 @@ module kgl_hitdet
               leave_q <= LEAVE_DELAY;
             end
           end
+          BLOCK_DRAIN: begin
+            if (drain_relock) begin
+              state_q <= BLOCK_DRAIN;
+              apply_done_q <= 1'b1;
+            end
+          end
           BLOCK_SETTLE: begin
             state_q <= BLOCK_SETTLE;
             if (settle_entry) begin
@@ -819,7 +829,6 @@ module kgl_hitdet
   // The clear meets channel 0 of the first instant after a step drain, and
   // the sample that was on the port in the apply cycle after a timed drain
   assign hitdet_ingress_clear = apply_timed_q ? clear_delay_q[0] : clear_delay_q[2];
-  assign hitdet_ingress_clear_timed = apply_timed_q;
 
   // Fields this module does not read
   assign cfg_unused = ctrl_lane_cfg ^ lane_cfg_hold;

@@ -26,7 +26,6 @@ module kgl_ingress
     input kgl_lane_cfg_t lane_cfg_hold,
     input logic lane_epoch,
     input logic hitdet_ingress_clear,
-    input logic hitdet_ingress_clear_timed,
     output logic ingress_hitdet_locked,
 
     // Samples to the MWD
@@ -171,12 +170,14 @@ module kgl_ingress
         if (hitdet_ingress_clear && !ctrl_lane_cfg.enable) begin
           lock_d = LOCK_OFF;
           token_kind = TOKEN_DISABLE;
-        end else if (hitdet_ingress_clear &&
-                     ((expected_q != '0) || (hitdet_ingress_clear_timed && !start_ok))) begin
-          // The clear must start an instant, so a lane that relocked out of
-          // phase gives up its partial instant and waits for the next tag 0.
-          // After a drain by the time base the lane also waits, without a tag
-          // error, when the sample of the apply cycle is no valid tag 0.
+        end else if (hitdet_ingress_clear && start_ok) begin
+          // The clear comes before the tag check. A valid tag 0 starts a fresh
+          // instant, also in a lane that relocked out of phase, and any other
+          // sample waits for the next tag 0 without a tag error.
+          token_kind = TOKEN_SAMPLE;
+          start_instant = 1'b1;
+          fresh_instant = 1'b1;
+        end else if (hitdet_ingress_clear) begin
           lock_d = LOCK_WAIT;
           token_kind = TOKEN_UNLOCK;
         end else if (!sample_ok) begin
@@ -186,7 +187,6 @@ module kgl_ingress
         end else begin
           token_kind = TOKEN_SAMPLE;
           start_instant = (expected_q == '0);
-          fresh_instant = hitdet_ingress_clear;
         end
       end
       default: begin

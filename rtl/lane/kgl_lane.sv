@@ -98,7 +98,6 @@ module kgl_lane
 
   // Hit detector
   logic hitdet_ingress_clear;
-  logic hitdet_ingress_clear_timed;
   logic hitdet_shaper_step;
   logic hitdet_shaper_clear;
   logic hitdet_shaper_window;
@@ -162,28 +161,27 @@ module kgl_lane
   kgl_ingress #(
       .SAMPLE_WIDTH(SAMPLE_WIDTH)
   ) u_ingress (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .lane_sample               (lane_sample),
-      .lane_tag                  (lane_tag),
-      .lane_valid                (lane_valid),
-      .ctrl_lane_time_count      (ctrl_lane_time_count),
-      .ctrl_lane_run             (ctrl_lane_run),
-      .ctrl_lane_cfg             (ctrl_lane_cfg),
-      .lane_cfg_hold             (cfg_hold_q),
-      .lane_epoch                (epoch_q),
-      .hitdet_ingress_clear      (hitdet_ingress_clear),
-      .hitdet_ingress_clear_timed(hitdet_ingress_clear_timed),
-      .ingress_hitdet_locked     (ingress_hitdet_locked),
-      .ingress_mwd_token_s4      (ingress_mwd_token_s4),
-      .ingress_mwd_token_s5      (ingress_mwd_token_s5),
-      .ingress_mwd_x_s5          (ingress_mwd_x_s5),
-      .cft_ingress_ts_seq        (cft_ingress_ts_seq),
-      .ingress_cft_ts            (ingress_cft_ts),
-      .ingress_ctrl_tag_error    (ingress_ctrl_tag_error),
-      .ingress_ctrl_overrange    (ingress_ctrl_overrange),
-      .ingress_ctrl_stuck_event  (ingress_ctrl_stuck_event),
-      .ingress_ctrl_stuck        (lane_ctrl_stuck)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .lane_sample             (lane_sample),
+      .lane_tag                (lane_tag),
+      .lane_valid              (lane_valid),
+      .ctrl_lane_time_count    (ctrl_lane_time_count),
+      .ctrl_lane_run           (ctrl_lane_run),
+      .ctrl_lane_cfg           (ctrl_lane_cfg),
+      .lane_cfg_hold           (cfg_hold_q),
+      .lane_epoch              (epoch_q),
+      .hitdet_ingress_clear    (hitdet_ingress_clear),
+      .ingress_hitdet_locked   (ingress_hitdet_locked),
+      .ingress_mwd_token_s4    (ingress_mwd_token_s4),
+      .ingress_mwd_token_s5    (ingress_mwd_token_s5),
+      .ingress_mwd_x_s5        (ingress_mwd_x_s5),
+      .cft_ingress_ts_seq      (cft_ingress_ts_seq),
+      .ingress_cft_ts          (ingress_cft_ts),
+      .ingress_ctrl_tag_error  (ingress_ctrl_tag_error),
+      .ingress_ctrl_overrange  (ingress_ctrl_overrange),
+      .ingress_ctrl_stuck_event(ingress_ctrl_stuck_event),
+      .ingress_ctrl_stuck      (lane_ctrl_stuck)
   );
 
   kgl_mwd #(
@@ -280,7 +278,6 @@ module kgl_lane
       .lane_ctrl_commit_ack      (lane_ctrl_commit_ack),
       .lane_ctrl_apply           (lane_ctrl_apply),
       .hitdet_ingress_clear      (hitdet_ingress_clear),
-      .hitdet_ingress_clear_timed(hitdet_ingress_clear_timed),
       .ingress_hitdet_locked     (ingress_hitdet_locked),
       .mwd_lane_token_s15        (mwd_lane_token_s15),
       .arrival_hitdet_arrival_s17(arrival_hitdet_arrival_s17),

@@ -227,8 +227,8 @@ module kgl_snapshot
   end
 
   // The count is caught at every valid tag-0 sample. Another tag 0 before the
-  // instant reaches stage 4 is a tag error that abandons the instant, so the
-  // value stored there is always TS of the instant.
+  // instant reaches stage 4 is a tag error or meets a clear, and either drops
+  // the instant, so every instant that completes stores its own TS.
   always_ff @(posedge clk) begin
     if (lane_valid && (lane_tag == '0)) begin
       tag0_count_q <= ctrl_lane_time_count[TRIGGER_W-1:0];

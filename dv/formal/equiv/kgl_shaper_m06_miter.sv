@@ -45,11 +45,18 @@ module kgl_shaper_m06_miter
 
   // Token source
   // Samples follow the tag rotation of the ingress and a marker restarts it,
-  // so this is a superset of what the MWD hands on at s15. Every other
-  // field, and every gap, is free.
+  // so this is a superset of what the MWD hands on at s15. A fresh channel 0
+  // may also restart it in drain or unlocked with no hit leaving, as after a
+  // clear that drops an instant in progress. Every other field, and every
+  // gap, is free.
   logic [CHANNEL_W-1:0] source_channel_q;
   logic [SEQ_W-1:0] source_seq_q;
+  logic source_restart;
   kgl_lane_token_t token_s15;
+
+  assign source_restart = (source_token.channel == '0) && (source_token.age == '0) &&
+      (u_hitdet.leave_q == '0) &&
+      ((u_hitdet.state_q == BLOCK_DRAIN) || (u_hitdet.state_q == BLOCK_UNLOCKED));
 
   always_comb begin
     token_s15 = source_token;
@@ -57,8 +64,8 @@ module kgl_shaper_m06_miter
       token_s15.kind = TOKEN_NONE;
     end
     if (token_s15.kind == TOKEN_SAMPLE) begin
-      token_s15.channel = source_channel_q;
-      token_s15.seq = (source_channel_q == '0) ? source_seq_q + 1'b1 : source_seq_q;
+      token_s15.channel = source_restart ? '0 : source_channel_q;
+      token_s15.seq = (token_s15.channel == '0) ? source_seq_q + 1'b1 : source_seq_q;
     end
   end
 
@@ -68,11 +75,11 @@ module kgl_shaper_m06_miter
       source_seq_q <= '0;
     end else begin
       if (token_s15.kind == TOKEN_SAMPLE) begin
-        source_channel_q <= source_channel_q + 1'b1;
+        source_channel_q <= token_s15.channel + 1'b1;
       end else if (token_s15.kind != TOKEN_NONE) begin
         source_channel_q <= '0;
       end
-      if ((token_s15.kind == TOKEN_SAMPLE) && (source_channel_q == '0)) begin
+      if ((token_s15.kind == TOKEN_SAMPLE) && (token_s15.channel == '0)) begin
         source_seq_q <= source_seq_q + 1'b1;
       end
     end
@@ -420,24 +427,29 @@ module kgl_shaper_m06_miter
   assign token_s17 = u_gold.token_s17;
   assign token_s18 = u_gold.token_s18;
 
+  // A restart in flight keeps the block out of idle and busy, with no hit
+  // leaving, until it has passed s18
   function automatic logic fits(input logic [CHANNEL_W-1:0] channel, input logic [SEQ_W-1:0] seq,
                                 input kgl_lane_token_t token);
-    return (token.kind != TOKEN_SAMPLE) || ((token.channel == channel) &&
+    logic restart;
+    restart = (token.channel == '0) && (token.age == '0) && (token.seq == seq + 1'b1) &&
+        (u_hitdet.leave_q == '0) && (u_hitdet.state_q != BLOCK_IDLE) &&
+        (u_hitdet.state_q != BLOCK_BUSY);
+    return (token.kind != TOKEN_SAMPLE) || restart || ((token.channel == channel) &&
         (token.seq == ((channel == '0) ? seq + 1'b1 : seq)));
   endfunction
 
   function automatic logic [CHANNEL_W-1:0] next_channel(input logic [CHANNEL_W-1:0] channel,
                                                         input kgl_lane_token_t token);
     if (token.kind == TOKEN_SAMPLE) begin
-      return channel + 1'b1;
+      return token.channel + 1'b1;
     end
     return (token.kind == TOKEN_NONE) ? channel : '0;
   endfunction
 
-  function automatic logic [SEQ_W-1:0] next_seq(input logic [CHANNEL_W-1:0] channel,
-                                                input logic [SEQ_W-1:0] seq,
+  function automatic logic [SEQ_W-1:0] next_seq(input logic [SEQ_W-1:0] seq,
                                                 input kgl_lane_token_t token);
-    return ((token.kind == TOKEN_SAMPLE) && (channel == '0)) ? seq + 1'b1 : seq;
+    return ((token.kind == TOKEN_SAMPLE) && (token.channel == '0)) ? seq + 1'b1 : seq;
   endfunction
 
   function automatic kgl_lane_token_t block_view(input kgl_lane_token_t token);
@@ -458,7 +470,7 @@ module kgl_shaper_m06_miter
       picked_q <= '0;
     end else begin
       next_channel_q <= next_channel(next_channel_q, token_s18);
-      instant_seq_q  <= next_seq(next_channel_q, instant_seq_q, token_s18);
+      instant_seq_q  <= next_seq(instant_seq_q, token_s18);
       if (!lengths_held) begin
         settled_q <= '0;
       end else if (settled_q != 2'd3) begin
@@ -477,11 +489,11 @@ module kgl_shaper_m06_miter
 
   // Rotation state in front of each stage
   assign s17_channel = next_channel(next_channel_q, token_s18);
-  assign s17_seq = next_seq(next_channel_q, instant_seq_q, token_s18);
+  assign s17_seq = next_seq(instant_seq_q, token_s18);
   assign s16_channel = next_channel(s17_channel, token_s17);
-  assign s16_seq = next_seq(s17_channel, s17_seq, token_s17);
+  assign s16_seq = next_seq(s17_seq, token_s17);
   assign s15_channel = next_channel(s16_channel, token_s16);
-  assign s15_seq = next_seq(s16_channel, s16_seq, token_s16);
+  assign s15_seq = next_seq(s16_seq, token_s16);
 
   // Hit progress: instants whose channel 3 has passed s18 since the one
   // that opened the hit
