@@ -363,7 +363,9 @@ Checkers
      - at most one single or drop event per cycle, and drops are only invalid
        energy or disabled crystal
    * -
-     - the singles of each block leave in strictly increasing time
+     - the singles of each block leave in strictly increasing time, with the
+       history restarted at an accepted sync, which can load an earlier count
+       (the checker is bound in ``kgl_top``, where it sees the time base)
    * -
      - a table request holds, unchanged, until done, and done comes only with
        a request

@@ -392,7 +392,10 @@ Block builder
 -------------
 
 The block builder takes each hit, in the order of arrival per block, and
-makes one single. Singles of one block leave it in strictly increasing time.
+makes one single. Between two accepted syncs, singles of one block leave it in
+strictly increasing time. A sync can load an earlier count, but it is accepted
+only while the chip is idle with ``CTRL.RUN`` clear, so no single is in flight
+across it.
 
 Energy sum and position
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -436,7 +439,7 @@ every crystal is enabled.
 plus or minus 128/64 sample and the coarse offset is a signed 10-bit value in
 1/64 sample (plus or minus 8 samples). Together with the 24-instant minimum
 hold-off and the 11-instant crossing range, these bounds keep every block's
-singles in strictly increasing time.
+singles in strictly increasing time between two accepted syncs.
 
 Admission and the singles buffer
 --------------------------------
@@ -515,10 +518,10 @@ Merge
 
 The merge releases buffered singles in order of (time, block index), lowest
 first, one at a time. A single is released once its sample count is below the
-horizon ``W``. The merged stream therefore never decreases in time, and among
-equal times lower blocks come first. With every block's stream in increasing
-time and the late rule, no single that reaches the buffer later can belong
-before one already released.
+horizon ``W``. Between two accepted syncs the merged stream therefore never
+decreases in time, and among equal times lower blocks come first. With every
+block's stream in increasing time and the late rule, no single that reaches the
+buffer later can belong before one already released.
 
 Along with the singles, the merge reports its *progress* ``P``, a time such
 that every single with a time at or below ``P`` has been released or dropped,

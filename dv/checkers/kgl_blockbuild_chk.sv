@@ -7,6 +7,9 @@ module kgl_blockbuild_chk
     input logic clk,
     input logic rst_n,
 
+    input kgl_count_t ctrl_time_count,
+    input logic ctrl_time_step,
+
     input logic [NUM_BLOCKS-1:0] lane_build_hit_valid,
     input logic [NUM_BLOCKS-1:0] intake_skid_ready,
 
@@ -26,6 +29,9 @@ module kgl_blockbuild_chk
   kgl_time_t [NUM_BLOCKS-1:0] last_time_q;
   logic [BLOCK_INDEX_W-1:0] single_block;
   logic time_ordered;
+  kgl_count_t count_q;
+  logic count_valid_q;
+  logic count_loaded;
 
   // Last single time per block
   assign single_block = BLOCK_INDEX_W'(build_admit_single.block);
@@ -33,8 +39,19 @@ module kgl_blockbuild_chk
       last_time_q[single_block], build_admit_single.time_stamp
   );
 
+  // An accepted sync may load an earlier count, so the order starts again at
+  // every strobe that does not bring the next count
+  always_ff @(posedge clk) begin
+    count_q <= ctrl_time_count;
+    count_valid_q <= rst_n;
+  end
+
+  assign count_loaded = count_valid_q && ctrl_time_step && (ctrl_time_count != count_q + 1'b1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      last_valid_q <= '0;
+    end else if (count_loaded) begin
       last_valid_q <= '0;
     end else if (build_admit_single_valid) begin
       last_valid_q[single_block] <= 1'b1;

@@ -1,11 +1,15 @@
 // Checker binds of the block builder and admission
-bind kgl_blockbuild kgl_blockbuild_chk #(
+
+// The block builder checker sits in kgl_top, where it also sees the time base
+bind kgl_top kgl_blockbuild_chk #(
     .NUM_BLOCKS(NUM_BLOCKS)
 ) u_blockbuild_chk (
     .clk                     (clk),
-    .rst_n                   (rst_n),
+    .rst_n                   (rst_sync_n),
+    .ctrl_time_count         (ctrl_lane_time_count),
+    .ctrl_time_step          (ctrl_lane_time_step),
     .lane_build_hit_valid    (lane_build_hit_valid),
-    .intake_skid_ready       (intake_skid_ready),
+    .intake_skid_ready       (u_blockbuild.intake_skid_ready),
     .ctrl_build_table_valid  (ctrl_build_table_valid),
     .ctrl_build_table_req    (ctrl_build_table_req),
     .build_ctrl_table_done   (build_ctrl_table_done),

@@ -23,6 +23,7 @@ module kgl_lane_chk
   logic count_valid_q;
   logic locked_q;
   logic taken_q;
+  logic count_loaded;
 
   always_ff @(posedge clk) begin
     count_q <= ctrl_lane_time_count;
@@ -41,8 +42,14 @@ module kgl_lane_chk
     end
   end
 
+  // An accepted sync may load an earlier count, so the order of hits starts
+  // again at every strobe that does not bring the next count. A sync that
+  // loads the next count looks like a step and keeps the order anyway.
+  assign count_loaded = count_valid_q && ctrl_lane_time_step &&
+      (ctrl_lane_time_count != count_q + 1'b1);
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || count_loaded) begin
       last_valid_q <= 1'b0;
     end else if (lane_build_hit_valid) begin
       last_valid_q <= 1'b1;
@@ -84,7 +91,7 @@ module kgl_lane_chk
       ctrl_lane_time_step
   ));
 
-  // Hits of one lane leave in strictly increasing time
+  // Hits of one lane leave in strictly increasing time between two syncs
   a_time_increasing :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_build_hit_valid && last_valid_q |-> time_before(
