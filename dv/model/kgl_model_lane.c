@@ -421,12 +421,15 @@ static void commit_decide(struct kgl_block *block)
         block->drain_after_hit = 1;
 }
 
-static void drain_step(struct kgl_model *model, int b)
+/* Returns 1 when this instant ends the drain */
+static int drain_step(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
 
-    if (++block->drain_count >= KGL_MODEL_DRAIN_INSTANTS)
-        kgl_lane_apply(model, b);
+    if (++block->drain_count < KGL_MODEL_DRAIN_INSTANTS)
+        return 0;
+    kgl_lane_apply(model, b);
+    return 1;
 }
 
 /* One sample instant of a locked lane */
@@ -591,8 +594,13 @@ static void lane_instant(struct kgl_model *model, int b)
     else if (state == KGL_MODE_BASELINE && update)
         block->mode = KGL_MODE_IDLE;
     block->instant++;
-    if (state == KGL_MODE_DRAIN && !block->drain_timed)
-        drain_step(model, b);
+
+    /* The last drain instant of a lane that kept its lock ends in t0(D) + 127,
+     * so its clear meets the sample of the next cycle. A lane that lost its
+     * lock in the drain already counts to that cycle. */
+    if (state == KGL_MODE_DRAIN && !block->drain_timed && drain_step(model, b) &&
+        block->clear_left == 0)
+        block->clear_left = 1;
 }
 
 /* Lane input of one cycle */
@@ -721,10 +729,13 @@ void kgl_lane_cycle(struct kgl_model *model, int b)
     if (block->drain_left > 0 && --block->drain_left == 0)
         kgl_lane_apply(model, b);
 
-    /* The clear meets the sample of t0(D) + 128, and a lane that relocked
-     * before it and is inside an instant drops that instant */
+    /* The clear of a drain by instants meets the sample of t0(D) + 128 before
+     * the lock check. A lane inside an instant drops it, and a lane that finds
+     * no valid tag 0 there waits for one, in both cases without a tag error.
+     * A valid tag 0 starts the settle, and locks the lane again below when it
+     * was inside an instant. */
     if (block->clear_left > 0 && --block->clear_left == 0 && block->locked &&
-        block->expected_tag != 0) {
+        (block->expected_tag != 0 || !input->valid || input->tag != 0)) {
         block->locked = 0;
         block->mode = KGL_MODE_IDLE;
     }

@@ -1262,6 +1262,70 @@ static void test_relock_lost(long back, int drain_dead)
     kgl_model_free(model);
 }
 
+/* The clear of a drain by instants from D (t0(D) = 400) meets the sample of
+ * cycle 528 before the lock check. A lane that kept its lock, or that lost it
+ * at lost and locked again in phase by 524, waits for the next valid tag 0
+ * without a tag error when that sample is valid low (kind 1), tag 1 (kind 2),
+ * or held back two cycles (kind 3). A lane that locked again out of phase
+ * (its samples shift cycles late) and gets a valid tag 0 in 528 (kind 0) drops
+ * its instant and settles from there. While unlocked the block shows drain up
+ * to the apply in 526 and unlocked after it, and its relocked instants show
+ * drain. Dead time counts the drain instants and the steps from the loss up to
+ * the relock and at most 524. */
+static void test_clear_sample(long lost, long relock, int shift, int kind, long settle,
+                              int drain_dead)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    uint32_t dead = 0;
+    long cycle;
+    int c;
+
+    config->m1 = 2;
+    config->trap_length = 2;
+    config->cft_delay = 1;
+    config->baseline_log = 0;
+    config->arrival_threshold = 500;
+    for (c = 0; c < 4; c++)
+        config->channel[c].pedestal = 1000;
+    enable_now(model, 0);
+    kgl_model_set_run(model, 1);
+
+    for (cycle = 0; cycle < 600; cycle++) {
+        int late = lost >= 0 && cycle > lost && cycle < 528 ? shift : 0;
+        int valid = !(lost >= 0 && cycle >= lost && cycle < relock);
+        int tag;
+
+        if (kind == 3 && cycle >= 528) {
+            late = 2;
+            valid = valid && cycle >= 530;
+        }
+        if (kind == 1 && cycle == 528)
+            valid = 0;
+        tag = (int)((cycle - late) & 3);
+        if (kind == 2 && cycle == 528)
+            tag = 1;
+        if (cycle == 400)
+            kgl_model_commit(model, 1);
+        kgl_model_lane(model, 0, valid, tag, 1000);
+        kgl_model_cycle(model, 0);
+        if (cycle == 402)
+            dead = kgl_model_counter(model, 0, KGL_COUNT_DEAD_TIME);
+        if (cycle == 523)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_DRAIN);
+        if (cycle == 526 && lost >= 0 && relock > 526)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_UNLOCKED);
+        if (cycle == 528 && settle > 528)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_UNLOCKED);
+        if (cycle == settle) {
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_SETTLE);
+            CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_DEAD_TIME) - dead, (uint32_t)drain_dead);
+        }
+    }
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_TAG_ERRORS), lost >= 0 ? 1 : 0);
+    kgl_model_free(model);
+}
+
 /* Packets, the register header and the checker */
 
 static void test_packets(void)
@@ -1444,6 +1508,20 @@ int main(void)
     test_commit_lock_loss(1, 4, 215);
     test_relock_lost(521, 31);
     test_relock_lost(525, 31);
+    test_clear_sample(-1, 0, 0, 0, 528, 32);
+    test_clear_sample(-1, 0, 0, 1, 532, 32);
+    test_clear_sample(-1, 0, 0, 2, 532, 32);
+    test_clear_sample(-1, 0, 0, 3, 530, 32);
+    test_clear_sample(433, 524, 0, 1, 532, 32);
+    test_clear_sample(433, 520, 0, 2, 532, 32);
+    test_clear_sample(433, 524, 0, 3, 530, 32);
+    test_clear_sample(433, 521, 1, 0, 528, 31);
+    test_clear_sample(433, 525, 1, 0, 528, 31);
+    test_clear_sample(433, 526, 2, 0, 528, 31);
+    test_clear_sample(433, 523, 3, 0, 528, 31);
+    test_clear_sample(433, 527, 3, 0, 528, 31);
+    test_clear_sample(513, 520, 0, 1, 532, 32);
+    test_clear_sample(513, 532, 0, 0, 532, 31);
     test_packets();
     test_checker();
     test_registers();
