@@ -475,7 +475,11 @@ stimulus and rebuilds the state of every instant as the specification gives
 it, so a block is busy from a + 1 to a + Heff - 1 and a drain starts with its
 deciding instant. From the display delays in the lane design (Status and
 events) it predicts the cycle in which ``lane_ctrl_state`` must show each
-change, and the lane must show it in exactly that cycle.
+change, and the lane must show it in exactly that cycle. A lane that loses its
+lock in a drain by instants before the apply shows drain up to the apply, and
+unlocked from 19 cycles after the sample that meets the clear, unless that
+sample locks the lane again. A lock lost in the apply cycle or later shows 19
+cycles after the sample that broke it, like any other.
 
 .. list-table::
    :header-rows: 1
@@ -605,6 +609,24 @@ change, and the lane must show it in exactly that cycle.
        instant after the relock or of its last drain instant, at lane skews
        0 to 3. The samples come back at the next tag 0 or after the clear.
        The first settle instant and the dead time are checked as above.
+   * - ``kgl_lane_clear_sample``
+     - 1
+     - The sample that meets the clear of a drain by instants from D in
+       cycle t0(D) + 128, at lane skews 0 to 3. A lane that kept its lock, or
+       that lost it in instant D + 8 and locked again in phase on the last
+       tag 0 before that cycle or one instant earlier, finds a valid tag 0,
+       valid low, a wrong tag, or its samples held back 1 to 3 cycles there.
+       Without a valid tag 0 it must wait for the next one without a tag
+       error. A lane that locked again 1 to 3 cycles out of phase, on the
+       last tag 0 before the clear or one instant earlier, has its samples
+       moved back into phase there, so a valid tag 0 meets it inside an
+       instant. That instant is dropped without an outcome, dead time or tag
+       error, and the tag 0 starts the settle. A pulse arrives in the last
+       instant that starts before the clear, or none does, and one more after
+       the settle. The tag errors, the first settle instant and, without the
+       early pulse, the dead time are checked against the Reconfiguration
+       rule, and the lane's tag errors, dead time and first settle cycle of
+       every round must equal the model's.
 
 These directed cases cover the arrival rule, the hit flags and pile-up:
 

@@ -226,9 +226,6 @@ package kgl_lane_tb_pkg;
   localparam int SHOW_LOCK_LOSS = 19;
   localparam int SHOW_TIME_DRAIN = 18;
 
-  // Drain instant from which a lost lock shows at once rather than at the apply
-  localparam int SHOW_LATE_LOSS = 27;
-
   // Lane counters, in the order the event strobes add to them
   typedef enum int {
     COUNT_PILEUP,
@@ -511,6 +508,8 @@ package kgl_lane_tb_pkg;
     tag_fault_t tag_faults[$];
     int slip_first;
     int slip_cycles;
+    int skip_first;
+    int skip_cycles;
 
     // Snapshot reader, standing in for the egress
     bit snapshots;
@@ -625,6 +624,8 @@ package kgl_lane_tb_pkg;
       tag_faults.delete();
       slip_first = -1;
       slip_cycles = 0;
+      skip_first = -1;
+      skip_cycles = 0;
       kgl_lp_clear();
 
       if (generator >= 0) kgl_wg_destroy(generator);
@@ -773,6 +774,16 @@ package kgl_lane_tb_pkg;
         end else begin
           void'(kgl_wg_next_cycle(generator));
           void'(kgl_wg_next_cycle(quiet_generator));
+        end
+
+        // A skip drops samples of the generators, which moves the lane's tags
+        // and instants earlier by one cycle each
+        if (stimulus_cycle == skip_first) begin
+          repeat (skip_cycles) begin
+            void'(kgl_wg_next_cycle(generator));
+            void'(kgl_wg_next_cycle(quiet_generator));
+            skew--;
+          end
         end
         source = quiet ? quiet_generator : generator;
         valid = slipped ? 0 : kgl_wg_lane_valid(source, LANE);
@@ -941,10 +952,14 @@ package kgl_lane_tb_pkg;
     function void follow_model_lock(int state);
       bit was_locked = model_locked;
       bit leaving;
-      bit late_loss;
+      bit in_drain;
+      bit relock = 1'b0;
       if (model_locked) begin
         if (stimulus_valid == 0 || stimulus_tag != model_expected_tag) begin
+          // The clear of a drain by instants comes before the lock check, so a
+          // lane it meets inside an instant locks again on a valid tag 0
           model_locked = 1'b0;
+          relock = stimulus_valid != 0 && stimulus_tag == 0 && state == int'(BLOCK_SETTLE);
         end else if (!timed_drain && state == int'(BLOCK_UNLOCKED)) begin
           // the clear of a drain by instants met this lane inside an instant
           model_locked = 1'b0;
@@ -957,8 +972,12 @@ package kgl_lane_tb_pkg;
                                     int'(BLOCK_DRAIN) : state);
           end
         end
-      end else if (model_enabled && stimulus_valid != 0 && stimulus_tag == 0) begin
-        // A lock on the sample that met the apply leaves the lane never unlocked
+      end else begin
+        relock = model_enabled && stimulus_valid != 0 && stimulus_tag == 0;
+      end
+      if (relock) begin
+        // A lock on the sample that met the apply or the clear leaves the lane
+        // never unlocked
         if (model_trace.size() > 0 && model_trace[$].state == int'(BLOCK_UNLOCKED) &&
             model_trace[$].cycle == cycle + SHOW_LOCK_LOSS) begin
           void'(model_trace.pop_back());
@@ -981,23 +1000,23 @@ package kgl_lane_tb_pkg;
           end
         end
 
-        // A drain by instants that loses its lock shows unlocked once its clear
-        // meets channel 0 of instant D + 32, or at once from D + 27 on, even
-        // when the lane locks again before the apply. A drain by the time base
+        // A drain by instants from D that loses its lock before its apply in
+        // t0(D) + 126 shows drain up to the apply, and unlocked once its clear
+        // meets channel 0 of instant D + 32 and finds no lock. A sample of the
+        // apply cycle or later comes after the apply. A drain by the time base
         // that locked again keeps its apply step. A lane that locked again
         // inside the drain can be out of phase with D, so a second loss keeps
         // D from the first.
-        late_loss = 1'b0;
-        if (!timed_drain && previous_model_state == int'(BLOCK_DRAIN) && model_trace.size() > 0 &&
-            model_trace[$].state == int'(BLOCK_DRAIN)) begin
+        in_drain = !timed_drain && previous_model_state == int'(BLOCK_DRAIN) &&
+            model_trace.size() > 0 && model_trace[$].state == int'(BLOCK_DRAIN);
+        if (in_drain) begin
           if (drain_clear_cycle < 0) begin
             drain_first = cycle - model_expected_tag - INSTANT_CYCLES * model_trace[$].instants;
           end
-          late_loss = cycle >= drain_first + SHOW_LATE_LOSS * INSTANT_CYCLES;
-          if (late_loss) drain_clear_cycle = cycle;
-          else drain_clear_cycle = drain_first + DRAIN_INSTANTS * INSTANT_CYCLES;
+          in_drain = cycle < drain_first + DRAIN_INSTANTS * INSTANT_CYCLES - 2;
+          if (in_drain) drain_clear_cycle = drain_first + DRAIN_INSTANTS * INSTANT_CYCLES;
         end
-        add_model_run(late_loss ? int'(BLOCK_UNLOCKED) : state, cycle + SHOW_LOCK_LOSS, 1'b0);
+        if (!in_drain) add_model_run(state, cycle + SHOW_LOCK_LOSS, 1'b0);
       end
       if (state == int'(BLOCK_DISABLED)) begin
         model_enabled = 1'b0;
@@ -1511,6 +1530,12 @@ package kgl_lane_tb_pkg;
     function void slip(int first, int cycles);
       slip_first  = first;
       slip_cycles = cycles;
+    endfunction
+
+    // the lane's samples move earlier from that cycle on
+    function void skip(int first, int cycles);
+      skip_first  = first;
+      skip_cycles = cycles;
     endfunction
 
     function void tag_fault(int instant, int slot, bit wrong_tag, int quiet_cycles);

@@ -100,6 +100,12 @@ module tb_kgl_lane #(
   localparam int LOST_RELOCKS = 2;
   localparam int LOST_RELOCK_INSTANTS[LOST_RELOCKS] = '{16, 29};
 
+  // Samples in phase that meet the clear of a drain by instants: a valid tag
+  // 0, valid low, a wrong tag, then the samples held back 1 to 3 cycles from
+  // the first hold kind on
+  localparam int CLEAR_SAMPLE_KINDS = 6;
+  localparam int CLEAR_FIRST_HOLD = 3;
+
   // Syncs around a lock lost before a drain begins, in cycles from the start
   // step, the loss or the deciding instant, and the COMMIT write after a sync
   localparam int SYNC_AFTER_LOSS = 20;
@@ -1181,6 +1187,16 @@ module tb_kgl_lane #(
     env.expect_model(label, env.model_count(COUNT_DEAD_TIME) - dead_before, expected);
   endtask
 
+  // Tag errors of one round on both sides, after compare_round_dead
+  task automatic compare_round_errors(string label, int lane_before, int model_before);
+    int lane_errors = env.lane_count[COUNT_TAG_ERRORS] - lane_before;
+    int model_errors = env.model_count(COUNT_TAG_ERRORS) - model_before;
+    if (lane_errors != model_errors) begin
+      env.error($sformatf("%s: %0d tag errors on the lane, %0d in the model", label, lane_errors,
+                          model_errors));
+    end
+  endtask
+
   // Dead time of one round on both sides, once the lane's last strobes are in
   task automatic compare_round_dead(string label, int lane_before, int model_before);
     int lane_dead;
@@ -1654,23 +1670,33 @@ module tb_kgl_lane #(
     end_skew_case(round);
   endtask
 
+  // Channel 0 of the first instant of the model's last settle
+  function automatic int last_settle_cycle();
+    return last_shown(env.model_trace, BLOCK_SETTLE) - SHOW_DRAIN_SETTLE;
+  endfunction
+
+  // The cycle from which a trace last began to show a state
+  function automatic int last_shown(trace_entry_t trace[$], kgl_block_state_e state);
+    for (int index = trace.size() - 1; index >= 0; index--) begin
+      if (trace[index].state == int'(state)) return trace[index].cycle;
+    end
+    return -1;
+  endfunction
+
   // Checks the first settle cycle, the tag errors and the dead time of a
-  // relocked drain by instants from D, and the lane's dead time of the round
+  // drain by instants from D, and the lane's dead time of the round. A
+  // negative dead_expected leaves the dead time to the lane comparison.
   task automatic check_clear_round(string label, int first, int settle_expected, int errors,
                                    int errors_expected, int dead, int dead_expected, int lane_dead,
                                    int late);
-    int settle_cycle = -1;
-    for (int index = env.model_trace.size() - 1; index >= 0 && settle_cycle < 0; index--) begin
-      if (env.model_trace[index].state == int'(BLOCK_SETTLE)) begin
-        settle_cycle = env.model_trace[index].cycle - SHOW_DRAIN_SETTLE;
-      end
-    end
-    env.expect_model({"first settle cycle of ", label}, settle_cycle - first,
+    env.expect_model({"first settle cycle of ", label}, last_settle_cycle() - first,
                      settle_expected - first);
     env.expect_model({"tag errors of ", label}, env.model_count(COUNT_TAG_ERRORS) - errors,
                      errors_expected);
-    env.expect_model({"dead time of ", label}, env.model_count(COUNT_DEAD_TIME) - dead,
-                     dead_expected);
+    if (dead_expected >= 0) begin
+      env.expect_model({"dead time of ", label}, env.model_count(COUNT_DEAD_TIME) - dead,
+                       dead_expected);
+    end
     env.run_until(int'(env.origin) + late + 2 * HOLDOFF_MIN);
     env.wait_idle();
     compare_round_dead(label, lane_dead, dead);
@@ -1844,6 +1870,127 @@ module tb_kgl_lane #(
       end
     end
     end_skew_case(2 * round);
+  endtask
+
+  // The clear of a drain by instants from D meets the sample of t0(D) + 128
+  // before the lock check. A lane that kept its lock, or that lost it in
+  // instant D + 8 and locked again in phase on the last tag 0 before that
+  // cycle or one instant earlier, finds a valid tag 0, valid low, a wrong tag
+  // or its samples held back 1 to 3 cycles there. It settles from that tag 0
+  // or waits for the next one without a tag error. A lane that locked again
+  // 1 to 3 cycles out of phase, on the last tag 0 before the clear or one
+  // instant earlier, has its samples moved back into phase there, so it drops
+  // its instant on a valid tag 0 that starts the settle. A pulse arrives in
+  // the last instant that starts before the clear, or none does, and one more
+  // after the settle.
+
+  task automatic case_clear_sample(int skew);
+    lane_settings settings[2];
+    lane_settings next;
+    int first;
+    int clear;
+    int fault;
+    int relock;
+    int kinds;
+    int last_instant;
+    int late;
+    int counted;
+    int instants;
+    int errors;
+    int lane_errors;
+    int dead;
+    int lane_dead;
+    int settle_expected;
+    int dead_expected;
+    int lane_settle;
+    int model_settle;
+    string label;
+    string sample_name;
+    int lost_rounds = 0;
+    int round = 0;
+    begin_skew_case("clear_sample", skew, settings);
+    env.set_origin();
+    for (int lost = 0; lost < 2; lost++) begin
+      for (int shift = 0; shift < INSTANT_CYCLES; shift++) begin
+        for (int early = 0; early < 2; early++) begin
+          if (lost == 0 && (shift != 0 || early != 0)) continue;
+          kinds = (shift == 0) ? CLEAR_SAMPLE_KINDS : 1;
+          for (int kind = 0; kind < kinds; kind++) begin
+            for (int pulse = 0; pulse < 2; pulse++) begin
+              round++;
+              lost_rounds += lost;
+              next = settings[round%2];
+              env.run_instants(PAIR_RESOLUTION);
+              errors = env.model_count(COUNT_TAG_ERRORS);
+              lane_errors = env.lane_count[COUNT_TAG_ERRORS];
+              env.commit(next);
+              env.wait_drain(first);
+              dead = env.model_count(COUNT_DEAD_TIME) - 1;
+              lane_dead = env.lane_count[COUNT_DEAD_TIME];
+              clear = first + CLEAR_CYCLE;
+              last_instant = (clear - INSTANT_CYCLES - env.skew) / INSTANT_CYCLES -
+                  int'(env.origin);
+
+              // valid low from the fault to the relock, with the slip inside the gap
+              relock = clear - (early + 1) * INSTANT_CYCLES + shift;
+              if (lost != 0) begin
+                fault = first + LOSS_INSTANTS * INSTANT_CYCLES + round % CHANNELS;
+                if (shift != 0) env.slip(fault + 1, shift);
+                env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'b0,
+                                         quiet_cycles: relock - fault - 1});
+              end
+
+              // the sample of the clear
+              settle_expected = clear;
+              if (kind == 0) begin
+                if (shift != 0) env.skip(clear, shift);
+                sample_name = "tag 0";
+              end else if (kind < CLEAR_FIRST_HOLD) begin
+                env.tag_faults.push_back('{cycle: clear, wrong_tag: 1'(kind - 1), quiet_cycles: 0});
+                settle_expected = clear + INSTANT_CYCLES;
+                sample_name = (kind > 1) ? "wrong tag" : "valid low";
+              end else begin
+                env.slip(clear, kind - CLEAR_FIRST_HOLD + 1);
+                settle_expected = clear + kind - CLEAR_FIRST_HOLD + 1;
+                sample_name = $sformatf("held %0d", kind - CLEAR_FIRST_HOLD + 1);
+              end
+              if (pulse != 0) env.pulse(last_instant - ARRIVAL_LAG, SMALL, 0.5, 0.5);
+              late = last_instant + 1 + next.settle() + CLEAR_LATE_PULSE;
+              env.pulse(late - ARRIVAL_LAG, SMALL, 0.5, 0.5);
+              env.wait_idle();
+
+              // the drain instants received, and the steps while unlocked up
+              // to the relock and at most t0(D) + 124
+              if (lost != 0) begin
+                counted = (relock < clear - INSTANT_CYCLES) ? relock : clear - INSTANT_CYCLES;
+                instants = (clear - relock) / INSTANT_CYCLES;
+                dead_expected = LOSS_INSTANTS + env.steps_within(fault, counted) + instants;
+                label = $sformatf("round %0d (relock %0d cycles before the clear, %s, pulse %0d)",
+                                  round, clear - relock, sample_name, pulse);
+              end else begin
+                dead_expected = DRAIN_INSTANTS;
+                label = $sformatf("round %0d (lock kept, %s, pulse %0d)", round, sample_name,
+                                  pulse);
+              end
+              dead_expected = (pulse != 0) ? -1 : dead_expected + next.settle();
+              check_clear_round(label, first, settle_expected, errors, lost, dead, dead_expected,
+                                lane_dead, late);
+
+              // the state trace of the case is compared at its end, and a late
+              // settle or an extra tag error is named here with its round
+              compare_round_errors(label, lane_errors, errors);
+              lane_settle  = last_shown(env.lane_trace, BLOCK_SETTLE);
+              model_settle = last_shown(env.model_trace, BLOCK_SETTLE);
+              if (lane_settle != model_settle) begin
+                env.error($sformatf("%s: settle shown from cycle %0d on the lane, %0d in the model",
+                                    label, lane_settle - first, model_settle - first));
+              end
+            end
+          end
+        end
+      end
+    end
+    end_skew_case(lost_rounds);
   endtask
 
   // Every arrival has one outcome, so without rejection this sum counts arrivals
@@ -2227,6 +2374,7 @@ module tb_kgl_lane #(
         for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_clear_tag_error(skew);
       end
       "relock_lost": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_lost(skew);
+      "clear_sample": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_clear_sample(skew);
       "edges": begin
         for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_timed_drain(skew);
         case_abandon_leaving();
