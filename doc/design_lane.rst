@@ -468,6 +468,13 @@ arrival or a dead instant counts when ``ctrl_lane_run`` was set as its
 channel 3 arrived. More than one dead time event in a cycle is owed
 (``dead_owed_q``) and strobed in the following free cycles.
 
+``OVERRANGE`` counts only the samples of completed instants. The ingress keeps
+the count of the instant in progress at stage 2 (``overrange_count_q``) and
+strobes the whole count, 0 to 4, in the 3-bit ``overrange`` field with the
+channel-3 sample. Channel 0 restarts the count, so an instant cut by a tag
+error or a clear strobes nothing. The overrange flag of a hit is taken from the
+per-sample bit in the token and does not depend on this count.
+
 Steps of a drain by the time base are counted at the block stage. Every step
 enters a 16-stage line (``step_line_q``) two cycles after its port cycle, with
 the run bit of that cycle and the lock after it, and leaves the line 18 cycles

@@ -1,6 +1,7 @@
 // Assertions on the lane outputs
 module kgl_lane_chk
   import kgl_pkg::*;
+  import kgl_lane_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -14,7 +15,8 @@ module kgl_lane_chk
     input logic lane_ctrl_commit_ack,
     input logic lane_ctrl_apply,
     input logic lane_ctrl_idle,
-    input logic ingress_hitdet_locked
+    input logic ingress_hitdet_locked,
+    input kgl_lane_token_t ingress_mwd_token_s4
 );
 
   kgl_time_t last_time_q;
@@ -24,6 +26,9 @@ module kgl_lane_chk
   logic locked_q;
   logic taken_q;
   logic count_loaded;
+  logic [2:0] overrange_history_q;
+  logic [2:0] overrange_event_q;
+  logic [2:0] overrange_expected;
 
   always_ff @(posedge clk) begin
     count_q <= ctrl_lane_time_count;
@@ -56,6 +61,20 @@ module kgl_lane_chk
       last_time_q  <= lane_build_hit.time_stamp;
     end
   end
+
+  // Overrange bits of the last three samples, and the strobe one cycle back
+  // so that it lines up with the channel-3 sample at s4
+  always_ff @(posedge clk) begin
+    overrange_event_q <= lane_ctrl_events.overrange;
+    if (ingress_mwd_token_s4.kind == TOKEN_SAMPLE) begin
+      overrange_history_q <= {overrange_history_q[1:0], ingress_mwd_token_s4.overrange};
+    end
+  end
+
+  assign overrange_expected =
+      ((ingress_mwd_token_s4.kind == TOKEN_SAMPLE) && (ingress_mwd_token_s4.channel == 2'd3)) ?
+      3'(overrange_history_q[0]) + 3'(overrange_history_q[1]) + 3'(overrange_history_q[2]) +
+      3'(ingress_mwd_token_s4.overrange) : 3'd0;
 
   // Known outputs after reset
   a_control_known :
@@ -127,5 +146,11 @@ module kgl_lane_chk
   a_open_is_arrival :
   assert property (@(posedge clk) disable iff (!rst_n)
       lane_ctrl_events.hit_opened |-> lane_ctrl_events.arrival);
+
+  // OVERRANGE takes the overrange samples of an instant only when its channel
+  // 3 completes it, and nothing from an instant cut short
+  a_overrange_per_instant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_valid_q |-> overrange_event_q == overrange_expected);
 
 endmodule

@@ -39,7 +39,7 @@ module kgl_ingress
 
     // Events and status
     output logic ingress_ctrl_tag_error,
-    output logic ingress_ctrl_overrange,
+    output logic [2:0] ingress_ctrl_overrange,
     output logic ingress_ctrl_stuck_event,
     output logic [CHANNELS-1:0] ingress_ctrl_stuck
 );
@@ -92,6 +92,8 @@ module kgl_ingress
   logic [SAMPLE_WIDTH-1:0] pedestal_s2;
   logic signed [S_W-1:0] s_s3;
   logic overrange_s2;
+  logic [1:0] overrange_count_q;
+  logic [2:0] overrange_total_s2;
   logic same_s2;
   logic same_s3;
   logic [SAMPLE_WIDTH-1:0] previous_raw_q[CHANNELS];
@@ -273,11 +275,28 @@ module kgl_ingress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       token_s3 <= '0;
-      ingress_ctrl_overrange <= 1'b0;
     end else begin
       token_s3 <= token_s2;
       token_s3.overrange <= overrange_s2;
-      ingress_ctrl_overrange <= (token_s2.kind == TOKEN_SAMPLE) && overrange_s2;
+    end
+  end
+
+  // OVERRANGE counts only samples of completed instants. We hold the count of
+  // the instant in progress and release it with channel 3. Channel 0 restarts
+  // it, so an instant cut by a tag error or a clear leaves nothing behind.
+  assign overrange_total_s2 = ((token_s2.channel == '0) ? 3'd0 : {1'b0, overrange_count_q}) +
+      {2'b00, overrange_s2};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overrange_count_q <= '0;
+      ingress_ctrl_overrange <= '0;
+    end else begin
+      if (token_s2.kind == TOKEN_SAMPLE) begin
+        overrange_count_q <= overrange_total_s2[1:0];
+      end
+      ingress_ctrl_overrange <= ((token_s2.kind == TOKEN_SAMPLE) && (token_s2.channel == 2'd3)) ?
+          overrange_total_s2 : 3'd0;
     end
   end
 

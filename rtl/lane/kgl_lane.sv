@@ -69,7 +69,7 @@ module kgl_lane
   logic [TS_RING_W-1:0] cft_ingress_ts_seq;
   kgl_count_t ingress_cft_ts;
   logic ingress_ctrl_tag_error;
-  logic ingress_ctrl_overrange;
+  logic [2:0] ingress_ctrl_overrange;
   logic ingress_ctrl_stuck_event;
   logic ingress_hitdet_locked;
 
@@ -342,7 +342,7 @@ module kgl_lane
     lane_ctrl_events.no_time = hitdet_ctrl_no_time;
     lane_ctrl_events.dead_time = hitdet_ctrl_dead_time;
     lane_ctrl_events.tag_error = ingress_ctrl_tag_error;
-    lane_ctrl_events.overrange = {2'b00, ingress_ctrl_overrange};
+    lane_ctrl_events.overrange = ingress_ctrl_overrange;
     lane_ctrl_events.stuck_event = ingress_ctrl_stuck_event;
     lane_ctrl_events.snapshot_drop = snapshot_ctrl_drop;
   end
