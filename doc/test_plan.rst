@@ -554,7 +554,8 @@ and the lines below also name the parts of features that no test runs.
      - ``kgl_top_channels``
    * - overrange and stuck-channel detection
      - ``kgl_top_counters`` (flags, ``OVERRANGE`` and ``STUCK_EVENTS`` on
-       several blocks)
+       several blocks), ``kgl_lane_overrange`` (``OVERRANGE`` of completed,
+       abandoned and dropped instants and of ignored samples)
    * - MWD with a decay constant per channel
      - ``kgl_top_channels``, every test with the matched decay
    * - single or double MWD per block
@@ -874,6 +875,23 @@ cycles after the sample that broke it, like any other.
        early pulse, the dead time are checked against the Reconfiguration
        rule, and the lane's tag errors, dead time and first settle cycle of
        every round must equal the model's.
+   * - ``kgl_lane_overrange``
+     - 1
+     - Overrange codes (0 and full scale) at lane skews 0 to 3, with channel
+       3 at gain 0 so that its codes leave the filters alone. They come in
+       idle instants on 1 to 4 channels (one with the run bit clear), on
+       channel 3 at a - 1, a, p and p + 1 of a hit, in an instant that a
+       tag error in each slot abandons (the samples going on unlocked or
+       held invalid, idle or with a hit open), in drain and settle instants,
+       in a drain instant lost to a tag error and its invalid gap, in the
+       instant that the clear at t0(D) + 128 drops from a lane that locked
+       again 1 to 3 cycles out of phase, in the drain instant after such a
+       relock, and on a disabled block (before the enable, after a disabling
+       drain and through the drain by the time base that enables it again).
+       In every round the bench counts the codes of completed instants and
+       the model's ``OVERRANGE`` must equal that count, the lane's must
+       equal the model's, and the model's flag of each hit with a code on
+       channel 3 must be set exactly when the code lies from a to p.
 
 These directed cases cover the arrival rule, the hit flags and pile-up:
 

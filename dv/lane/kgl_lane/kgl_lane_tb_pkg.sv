@@ -510,6 +510,7 @@ package kgl_lane_tb_pkg;
     int slip_cycles;
     int skip_first;
     int skip_cycles;
+    int forced_code[int];
 
     // Snapshot reader, standing in for the egress
     bit snapshots;
@@ -626,6 +627,7 @@ package kgl_lane_tb_pkg;
       slip_cycles = 0;
       skip_first = -1;
       skip_cycles = 0;
+      forced_code.delete();
       kgl_lp_clear();
 
       if (generator >= 0) kgl_wg_destroy(generator);
@@ -798,6 +800,9 @@ package kgl_lane_tb_pkg;
           end
         end
         if (stimulus_cycle < quiet_until && !(tag_fault_at(stimulus_cycle))) valid = 0;
+
+        // a forced code replaces the sample whether or not it is valid
+        if (forced_code.exists(stimulus_cycle)) sample = forced_code[stimulus_cycle];
         stimulus_cycle++;
       end
       stimulus_valid = valid;

@@ -106,6 +106,11 @@ module tb_kgl_lane #(
   localparam int CLEAR_SAMPLE_KINDS = 6;
   localparam int CLEAR_FIRST_HOLD = 3;
 
+  // Overrange codes: cycles of samples on a disabled block, and the instant
+  // from the origin that a tag error breaks
+  localparam int OVERRANGE_DISABLED_CYCLES = 128;
+  localparam int OVERRANGE_BREAK_INSTANT = 10;
+
   // Syncs around a lock lost before a drain begins, in cycles from the start
   // step, the loss or the deciding instant, and the COMMIT write after a sync
   localparam int SYNC_AFTER_LOSS = 20;
@@ -1993,6 +1998,272 @@ module tb_kgl_lane #(
     end_skew_case(lost_rounds);
   endtask
 
+  // Overrange codes, 0 or full scale by channel and round, on the channels of
+  // mask in the lane instant whose channel 0 comes in cycle first. Returns how
+  // many codes were placed.
+  function automatic int overrange_instant(int first, int mask, int round);
+    int placed = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (mask[c]) begin
+        env.forced_code[first+c] = ((c + round) % 2 != 0) ? env.code_max : 0;
+        placed++;
+      end
+    end
+    return placed;
+  endfunction
+
+  function automatic void overrange_cycles(int first, int last, int round);
+    for (int at = first; at <= last; at++) begin
+      env.forced_code[at] = ((at + round) % 2 != 0) ? env.code_max : 0;
+    end
+  endfunction
+
+  // count channels from channel first, wrapping
+  function automatic int channel_mask(int count, int first);
+    int mask = 0;
+    for (int index = 0; index < count; index++) mask |= 1 << ((first + index) % CHANNELS);
+    return mask;
+  endfunction
+
+  // OVERRANGE of one round: the model against the codes of completed instants,
+  // then the lane against the model once its strobes are in
+  task automatic check_overrange(string label, int model_before, int lane_before, int expected);
+    int model_delta;
+    int lane_delta;
+    env.run_instants(PAIR_RESOLUTION);
+    model_delta = env.model_count(COUNT_OVERRANGE) - model_before;
+    lane_delta  = env.lane_count[COUNT_OVERRANGE] - lane_before;
+    env.expect_model({"overrange count of ", label}, model_delta, expected);
+    if (lane_delta != model_delta) begin
+      env.error($sformatf("%s: overrange count %0d on the lane, %0d in the model", label,
+                          lane_delta, model_delta));
+    end
+  endtask
+
+  // Overrange codes in every kind of instant and outside them, with channel 3
+  // at gain 0, so that its codes leave the filters alone:
+  // - samples of the disabled block, before the enable and after a disabling commit
+  // - completed idle instants with 1 to 4 channels overrange, one with the run bit clear
+  // - channel 3 overrange at a - 1, a, p and p + 1 of a hit, for its flag
+  // - an instant abandoned by a tag error in each slot, with the samples
+  //   going on unlocked or held invalid, idle or inside a hit
+  // - drain instants, a drain instant lost to a tag error and the unlocked
+  //   gap, and the instant dropped by the clear at t0(D) + 128 of a lane that
+  //   locked again 1 to 3 cycles out of phase
+  // - drain and settle instants with the lock kept
+
+  task automatic case_overrange_codes(int skew);
+    string options[$] = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
+    lane_settings settings[2];
+    lane_settings off;
+    lane_settings next;
+    int pick;
+    int offset;
+    int first;
+    int at;
+    int broken;
+    int fault;
+    int quiet_cycles;
+    int relock;
+    int dropped;
+    int settle;
+    int expected;
+    int expected_flag;
+    int model_before;
+    int lane_before;
+    int errors;
+    int hits;
+    int flags;
+    longint arrival_count;
+    string label;
+    int round = 0;
+    env.begin_case($sformatf("overrange_codes_%0d", skew), SEED_FLAGS, "iso_sweep", options);
+    env.lock_gap = 1'b0;
+    settings[0] = env.base_settings();
+    settings[0].baseline(0);
+    settings[0].channel(CHANNELS - 1, env.pedestal[CHANNELS-1], 0, INV_TAU_MATCHED, 0,
+                        DEFAULT_THRESHOLD);
+    settings[1] = settings[0].copy();
+    settings[1].windows(24, 8, 8, 2);
+    off = settings[0].copy();
+    off.control(1'b0, 1'b0, 1'b0, 1'b0);
+    pick = settings[0].field(BLK_WINDOWS, 24, 6) + settings[0].field(BLK_WINDOWS, 16, 6);
+    errors = env.model_count(COUNT_TAG_ERRORS);
+
+    // disabled from reset, through the walk load
+    overrange_cycles(env.stimulus_cycle, env.stimulus_cycle + OVERRANGE_DISABLED_CYCLES - 1, round);
+    env.start(settings[0]);
+    check_overrange("samples before the enable", 0, 0, 0);
+
+    // completed idle instants, the last with the run bit clear
+    for (int count = 1; count <= CHANNELS; count++) begin
+      for (int code = 0; code < 2; code++) begin
+        round++;
+        model_before = env.model_count(COUNT_OVERRANGE);
+        lane_before = env.lane_count[COUNT_OVERRANGE];
+        at = env.deciding_cycle(env.stimulus_cycle + INSTANT_CYCLES);
+        expected = overrange_instant(at, channel_mask(count, round), code);
+        if (count == CHANNELS && code != 0) env.request_run(1'b0);
+        env.run_instants(PAIR_SPACING);
+        env.request_run(1'b1);
+        env.wait_idle();
+        label = $sformatf("round %0d (%0d channels of an idle instant)", round, count);
+        if (count == CHANNELS && code != 0) label = {label, " with the run bit clear"};
+        check_overrange(label, model_before, lane_before, expected);
+      end
+    end
+
+    // the hit flag covers a to p = a + G + L
+    for (int place = 0; place < 4; place++) begin
+      round++;
+      model_before = env.model_count(COUNT_OVERRANGE);
+      lane_before = env.lane_count[COUNT_OVERRANGE];
+      hits = env.model_hits_total;
+      env.set_origin();
+      env.pulse(0, SMALL, 0.5, 0.5);
+      at = (int'(env.origin) + ARRIVAL_LAG) * INSTANT_CYCLES + env.skew;
+      offset = (place < 2) ? place - 1 : pick + place - 2;
+      expected = overrange_instant(at + offset * INSTANT_CYCLES, channel_mask(1, CHANNELS - 1), round);
+      expected_flag = int'(offset >= 0 && offset <= pick);
+      label = $sformatf("round %0d (channel 3 overrange at a %s %0d)", round,
+                        (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset);
+
+      // the model's hit, read as it is made, while no other one is unmatched
+      arrival_count = -1;
+      for (int waited = 0; waited < PAIR_SPACING * INSTANT_CYCLES; waited++) begin
+        env.step();
+        if (env.stimulus_cycle - 1 == at) arrival_count = env.previous_count;
+        if (env.model_hits_total != hits) break;
+      end
+      if (env.model_hits_total - hits != 1 || env.model_hits_seen != 1) begin
+        env.error({"no lone model hit in ", label});
+      end else begin
+        flags = kgl_dpi_hit_flags(env.model, LANE);
+        env.expect_model({"arrival count of ", label}, int'(kgl_dpi_hit_arrival(
+                         env.model, LANE) - arrival_count), 0);
+        env.expect_model({"overrange flag of ", label}, (flags >> 1) & 1, expected_flag);
+      end
+      env.run_instants(PAIR_SPACING);
+      env.wait_idle();
+      check_overrange(label, model_before, lane_before, expected);
+    end
+
+    // an instant abandoned by a tag error in each slot, with the samples going
+    // on unlocked or held invalid, and the instants before and after it
+    for (int slot = 0; slot < CHANNELS; slot++) begin
+      for (int gap = 0; gap < 2; gap++) begin
+        round++;
+        model_before = env.model_count(COUNT_OVERRANGE);
+        lane_before = env.lane_count[COUNT_OVERRANGE];
+        env.set_origin();
+        if ((slot + gap) % 2 != 0) env.pulse(0, SMALL, 0.5, 0.5);
+        broken = (int'(env.origin) + OVERRANGE_BREAK_INSTANT) * INSTANT_CYCLES + env.skew;
+        fault = broken + slot;
+        quiet_cycles = (gap != 0) ? LOCK_GAP_CYCLES : 0;
+        env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'(gap == 0),
+                                 quiet_cycles: quiet_cycles});
+        // Codes that give an arrival in the instant before the error would open a
+        // hit whose busy state shows for one cycle before the loss, which the
+        // state trace does not follow, so an idle block gets them on channel 3.
+        expected = overrange_instant(broken - INSTANT_CYCLES, ((slot + gap) % 2 != 0) ?
+                                     channel_mask(2, slot) : channel_mask(1, CHANNELS - 1), round);
+        void'(overrange_instant(broken, channel_mask(CHANNELS, 0), round));
+        if (gap != 0) overrange_cycles(fault + 1, fault + quiet_cycles, round);
+        relock = env.deciding_cycle(fault + 1 + quiet_cycles);
+        expected += overrange_instant(relock + INSTANT_CYCLES, channel_mask(1, slot), round);
+        env.run_until(int'(env.origin) + OVERRANGE_BREAK_INSTANT + PAIR_RESOLUTION);
+        env.wait_idle();
+        label = $sformatf("round %0d (%s in slot %0d)", round, (gap != 0) ? "valid low" :
+                              "wrong tag", slot);
+        if ((slot + gap) % 2 != 0) label = {label, " with a hit open"};
+        check_overrange(label, model_before, lane_before, expected);
+      end
+    end
+
+    // A drain by instants from D loses its lock in instant D + 8 and locks again
+    // 1 to 3 cycles out of phase, on the last tag 0 before t0(D) + 128 or one
+    // instant earlier. The clear drops the instant it is in, and the lane
+    // settles from its next tag 0.
+    for (int shift = 1; shift < INSTANT_CYCLES; shift++) begin
+      for (int early = 0; early < 2; early++) begin
+        round++;
+        next = settings[round%2];
+        env.run_instants(PAIR_RESOLUTION);
+        model_before = env.model_count(COUNT_OVERRANGE);
+        lane_before = env.lane_count[COUNT_OVERRANGE];
+        env.commit(next);
+        env.wait_drain(first);
+        expected = overrange_instant(first + 2 * INSTANT_CYCLES, channel_mask(3, round), round);
+        broken = first + LOSS_INSTANTS * INSTANT_CYCLES;
+        fault = broken + round % CHANNELS;
+        dropped = first + CLEAR_CYCLE - INSTANT_CYCLES + shift;
+        relock = dropped - early * INSTANT_CYCLES;
+        settle = dropped + INSTANT_CYCLES;
+        env.slip(fault + 1, shift);
+        env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'b0, quiet_cycles: relock - fault - 1});
+        void'(overrange_instant(broken, channel_mask(CHANNELS, 0), round));
+        overrange_cycles(fault + 1, fault + 2 * INSTANT_CYCLES, round);
+        if (early != 0) expected += overrange_instant(relock, channel_mask(2, round), round);
+        void'(overrange_instant(dropped, channel_mask(CHANNELS, 0), round));
+        expected += overrange_instant(settle + INSTANT_CYCLES, channel_mask(1, round), round);
+        env.wait_idle();
+        label = $sformatf("round %0d (relock %0d cycles before the clear)", round,
+                          first + CLEAR_CYCLE - relock);
+        check_overrange(label, model_before, lane_before, expected);
+      end
+    end
+
+    // drain and settle with the lock kept
+    round++;
+    env.run_instants(PAIR_RESOLUTION);
+    model_before = env.model_count(COUNT_OVERRANGE);
+    lane_before = env.lane_count[COUNT_OVERRANGE];
+    env.commit(settings[round%2]);
+    env.wait_drain(first);
+    expected = overrange_instant(first + INSTANT_CYCLES, channel_mask(1, round), round);
+    expected += overrange_instant(first + CLEAR_CYCLE - INSTANT_CYCLES, channel_mask(CHANNELS, 0), round);
+    expected += overrange_instant(first + CLEAR_CYCLE + 3 * INSTANT_CYCLES, channel_mask(2, round),
+                                  round);
+    env.wait_idle();
+    check_overrange($sformatf("round %0d (drain and settle)", round), model_before, lane_before,
+                    expected);
+
+    // a disabling commit drains by instants, then the samples are ignored
+    round++;
+    env.run_instants(PAIR_RESOLUTION);
+    model_before = env.model_count(COUNT_OVERRANGE);
+    lane_before = env.lane_count[COUNT_OVERRANGE];
+    env.commit(off);
+    env.wait_drain(first);
+    expected = overrange_instant(first + 5 * INSTANT_CYCLES, channel_mask(3, round), round);
+    expected += overrange_instant(first + CLEAR_CYCLE - INSTANT_CYCLES, channel_mask(1, round),
+                                  round);
+    overrange_cycles(first + CLEAR_CYCLE, first + CLEAR_CYCLE + OVERRANGE_DISABLED_CYCLES - 1,
+                     round);
+    env.wait_state(BLOCK_DISABLED);
+    env.run_instants(OVERRANGE_DISABLED_CYCLES / INSTANT_CYCLES);
+    check_overrange($sformatf("round %0d (disabling drain, then disabled)", round), model_before,
+                    lane_before, expected);
+
+    // enabled again, with the samples of its drain by the time base ignored
+    round++;
+    model_before = env.model_count(COUNT_OVERRANGE);
+    lane_before = env.lane_count[COUNT_OVERRANGE];
+    overrange_cycles(env.stimulus_cycle, env.stimulus_cycle + OVERRANGE_DISABLED_CYCLES - 1, round);
+    env.commit(settings[0]);
+    env.wait_idle();
+    check_overrange($sformatf("round %0d (enabling drain)", round), model_before, lane_before, 0);
+
+    // a pulse after it all
+    env.set_origin();
+    env.pulse(0, SMALL, 0.5, 0.5);
+    env.run_until(int'(env.origin) + PAIR_SPACING);
+    env.finish_case();
+    env.lock_gap = 1'b1;
+    env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS) - errors,
+                     2 * CHANNELS + 2 * (INSTANT_CYCLES - 1));
+  endtask
+
   // Every arrival has one outcome, so without rejection this sum counts arrivals
   function automatic int model_outcomes();
     return env.model_hits_total + env.model_count(COUNT_PILEUP) +
@@ -2375,6 +2646,7 @@ module tb_kgl_lane #(
       end
       "relock_lost": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_lost(skew);
       "clear_sample": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_clear_sample(skew);
+      "overrange": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_overrange_codes(skew);
       "edges": begin
         for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_timed_drain(skew);
         case_abandon_leaving();
