@@ -8,7 +8,7 @@ Each row gives the failing case, its severity, the fix now in
 ``doc/interface.rst`` or the design, and the test or run that covers it. A
 cover entry marked *planned* names a test that does not exist yet, and one
 marked *failing* names a test that exists but does not pass yet, so in both
-cases the fix is not yet shown to work. Rows R7 to R13 came from the tests
+cases the fix is not yet shown to work. Rows R7 to R14 came from the tests
 themselves.
 
 .. list-table::
@@ -241,6 +241,17 @@ themselves.
      - ``tb_kgl_lane_sync_drain`` (syncs in every phase from before the
        loss to after the drain began) and the assertion ``a_marker_ticks``
        in ``kgl_hitdet_chk``
+   * - R14
+     - A lane counted every overrange sample it received while locked, so
+       the samples of an instant that a tag error abandoned, or that the
+       clear after a drain dropped, raised ``OVERRANGE`` although the
+       instant never completed.
+     - low
+     - Ingress keeps the overrange count of the instant in progress and
+       passes it on only when channel 3 completes the instant.
+     - ``tb_kgl_lane_overrange`` (codes in completed, abandoned and dropped
+       instants, unlocked and disabled) and the assertion
+       ``a_overrange_per_instant`` in ``kgl_lane_chk``
 
 Points that held when worked through: the history RAM slot schedule, the
 block builder's skid buffers, the link budget, two beats per single, and the
