@@ -408,10 +408,6 @@ channel 0 is on ``lane_sample``.
    * - drain to settle, relock to settle
      - the first instant after the clear
      - t0(k) + 22
-   * - unlocked to drain, relock in a drain by instants whose loss shows
-       after the apply
-     - the first instant after the relock
-     - t0(k) + 22
    * - to unlocked or disabled
      - none
      - 19 cycles after the sample that broke the lock, or that met the
@@ -423,14 +419,11 @@ channel 0 is on ``lane_sample``.
      - none
      - 18 cycles after the count takes the value of the first drain step,
        which a sync accepted after the start step can delay
-   * - drain to unlocked, lock lost in a drain by instants from D, at or
-       after channel 0 of D + 27
+   * - drain to unlocked, lock lost in a drain by instants from D in a cycle
+       before its apply in t0(D) + 126
      - none
-     - 19 cycles after the sample that broke the lock was on ``lane_sample``
-   * - drain to unlocked, lock lost earlier in that drain
-     - none
-     - 19 cycles after channel 0 of D + 32 was on ``lane_sample``, or never
-       when that sample relocks the lane
+     - t0(D) + 147, 19 cycles after the sample that meets the clear in
+       t0(D) + 128, or never when that sample is a valid tag 0
    * - drain to unlocked, relock inside a drain by the time base, whether or
        not the lock is lost again in it
      - none
@@ -443,21 +436,21 @@ from the cycle after ``lane_ctrl_apply``. We need the mask because a block
 that the apply disables never has another instant, so the shaper never sees
 its clear.
 
-A lock lost inside a drain by instants leaves the state at drain until the
-apply (``t0(D) + 126``), because the tag error marker changes the state only
-once ``apply_done_q`` is set. A marker that reaches the block stage after the
-apply shows at once, which is the case from channel 0 of D + 27 on. An earlier
-loss shows when the clear of the apply meets channel 0 of D + 32 and finds the
-lane still unlocked. A relock before the apply brings instants of the old
-epoch, and those are drain instants. When the loss already shows as unlocked,
-the first of them takes the state back to drain (``drain_relock``) and sets
-``apply_done_q`` again, so the first instant of the new epoch starts the
-settle. For example, with a loss in cycle t0(D) + 117 and a relock on the tag 0
-of t0(D) + 120, the state shows unlocked from t0(D) + 136, drain from
-t0(D) + 142 and settle from t0(D) + 150. In a drain by the time base a tag
-error marker leaves the state at drain as long as it comes from before the
-apply (``timed_block``), so the instants of a quick relock just before the
-apply stay drain instants.
+A tag error marker inside a drain changes the state only when its port cycle
+is the apply cycle or later. The marker reaches the block stage 18 cycles
+after its port cycle, so a loss from channel 0 of D + 27 on would find the
+apply pulse already past. We therefore compare the two in port order. The
+apply leaves the step line with its own port cycle (``step_block.apply``),
+and a marker that comes before it leaves the state at drain (``timed_block``
+for a drain by the time base, ``instants_block`` for one by instants). A
+lane that lost its lock earlier in a drain by instants then shows unlocked
+only when the clear meets a sample that is not a valid tag 0, which sends an
+unlock marker. A relock before the apply brings instants of the old epoch,
+and those are drain instants, so the state stays at drain throughout. For
+example, with a loss in cycle t0(D) + 117 and a relock on the tag 0 of
+t0(D) + 120, the state stays at drain and shows settle from t0(D) + 150. With
+a loss in t0(D) + 108 and tag 2 in t0(D) + 128, it shows unlocked from
+t0(D) + 147 and settle 22 cycles after the next valid tag 0.
 
 ``lane_ctrl_events`` carries one record per cycle, and each event is counted
 in exactly one cycle. Arrival outcomes, dead instants and abandoned hits are

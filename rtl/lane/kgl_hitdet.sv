@@ -161,6 +161,8 @@ module kgl_hitdet
   step_entry_t step_block;
   logic timed_block_q;
   logic timed_block;
+  logic instants_block_q;
+  logic instants_block;
   logic [TICK_SINCE_W-1:0] skip_ticks_q;
   logic [TICK_SINCE_W-1:0] skip_now;
   logic line_tick;
@@ -185,7 +187,6 @@ module kgl_hitdet
   logic fresh;
   logic show_now;
   kgl_block_state_e state_block;
-  logic drain_relock;
   logic settle_entry;
   kgl_block_state_e state_settle;
   logic decide;
@@ -422,13 +423,10 @@ module kgl_hitdet
   assign state_block = show_now ? BLOCK_DRAIN : state_q;
 
   // A fresh instant ends a drain only when it is the one the apply started.
-  // One from before the apply is a drain instant, and it takes the state back
-  // to drain when the lock loss ahead of it already showed as unlocked.
-  assign drain_relock = step && fresh && (state_block == BLOCK_UNLOCKED) &&
-      (block_s18.epoch != lane_epoch);
-  assign settle_entry = step && fresh && !drain_relock && (state_block != BLOCK_DISABLED) &&
+  // One from before the apply is a drain instant.
+  assign settle_entry = step && fresh && (state_block != BLOCK_DISABLED) &&
       ((state_block != BLOCK_DRAIN) || (apply_done_q && (block_s18.epoch == lane_epoch)));
-  assign state_settle = settle_entry ? BLOCK_SETTLE : (drain_relock ? BLOCK_DRAIN : state_block);
+  assign state_settle = settle_entry ? BLOCK_SETTLE : state_block;
 
   // The commit is decided at the instant the controller took it in, and an
   // idle block drains from that instant on
@@ -491,6 +489,7 @@ module kgl_hitdet
     return updated;
   endfunction
   assign timed_block = timed_block_q && !step_block.apply;
+  assign instants_block = instants_block_q && !step_block.apply;
   assign skip_now = start_marker_drain ?
       (marker_ticks_q - start_ticks + TICK_SINCE_W'(tick && ack_q)) : skip_ticks_q;
   assign line_tick = step_block.tick && (timed_block || show_now || start_marker_drain) &&
@@ -541,6 +540,7 @@ module kgl_hitdet
         step_line_q[stage] <= '0;
       end
       timed_block_q <= 1'b0;
+      instants_block_q <= 1'b0;
       skip_ticks_q <= '0;
       balance_q <= '0;
     end else begin
@@ -552,6 +552,11 @@ module kgl_hitdet
         timed_block_q <= 1'b1;
       end else if (step_block.apply) begin
         timed_block_q <= 1'b0;
+      end
+      if (start_step_drain) begin
+        instants_block_q <= 1'b1;
+      end else if (step_block.apply) begin
+        instants_block_q <= 1'b0;
       end
       skip_ticks_q <= skip_now - TICK_SINCE_W'(step_block.tick && (skip_now != '0));
       balance_q <= balance_raised + BALANCE_W'(timed_instant) - BALANCE_W'(held_line);
@@ -646,8 +651,12 @@ module kgl_hitdet
 
       if (marker) begin
         unique case (block_s18.kind)
+          // A lock lost in a drain shows only from the apply cycle on at the
+          // port. The marker comes 18 cycles after its port cycle, so a loss
+          // just before the apply would find apply_done_q already set.
           TOKEN_ERROR: begin
-            if ((state_block != BLOCK_DRAIN) || (apply_done_q && !timed_block)) begin
+            if ((state_block != BLOCK_DRAIN) ||
+                (apply_done_q && !timed_block && !instants_block)) begin
               state_q <= BLOCK_UNLOCKED;
               apply_done_q <= 1'b0;
             end
@@ -697,12 +706,6 @@ module kgl_hitdet
             if (last_busy) begin
               state_q <= BLOCK_IDLE;
               leave_q <= LEAVE_DELAY;
-            end
-          end
-          BLOCK_DRAIN: begin
-            if (drain_relock) begin
-              state_q <= BLOCK_DRAIN;
-              apply_done_q <= 1'b1;
             end
           end
           BLOCK_SETTLE: begin
