@@ -1311,11 +1311,13 @@ instants received after it whose channel-3 sample comes in cycle
 ``t0(D) + 127`` or earlier are drain instants. Dead time then counts the drain
 instants received, and each step whose cycle is at most ``t0(D) + 124`` and
 falls while the lane is unlocked, that is after the cycle of the sample that
-broke the lock and up to the cycle of the relock, that cycle included. While
-the lane is unlocked, ``BLK_STATUS`` shows drain up to the apply and unlocked
-after it, until the lane locks again. The drain instants after a relock show
-drain. The clear of this apply meets the sample received in cycle
-``t0(D) + 128``.
+broke the lock and up to the cycle of the relock, that cycle included. The
+clear of this apply meets the sample received in cycle ``t0(D) + 128``. A lane
+that loses its lock in the drain before the apply cycle shows drain in
+``BLK_STATUS`` up to that clear, and the drain instants after a relock show
+drain as well. From the clear on it shows unlocked until the lane locks again,
+unless the sample that meets the clear locks it at once. A lock lost in the
+apply cycle or later shows like any other lost lock.
 
 The clear of an apply acts before the lock check of the sample it meets, in
 every lane that the apply leaves enabled. An instant still in progress in that

@@ -724,9 +724,9 @@ it, so a block is busy from a + 1 to a + Heff - 1 and a drain starts with its
 deciding instant. From the display delays in the lane design (Status and
 events) it predicts the cycle in which ``lane_ctrl_state`` must show each
 change, and the lane must show it in exactly that cycle. A lane that loses its
-lock in a drain by instants before the apply shows drain up to the apply, and
-unlocked from 19 cycles after the sample that meets the clear, unless that
-sample locks the lane again. A lock lost in the apply cycle or later shows 19
+lock in a drain by instants before the apply cycle shows drain up to the
+clear, and unlocked from 19 cycles after the sample that meets the clear,
+unless that sample locks the lane again. A lock lost in the apply cycle or later shows 19
 cycles after the sample that broke it, like any other.
 
 .. list-table::
