@@ -8,7 +8,7 @@ Each row gives the failing case, its severity, the fix now in
 ``doc/interface.rst`` or the design, and the test or run that covers it. A
 cover entry marked *planned* names a test that does not exist yet, and one
 marked *failing* names a test that exists but does not pass yet, so in both
-cases the fix is not yet shown to work. Rows R7 to R14 came from the tests
+cases the fix is not yet shown to work. Rows R7 to R15 came from the tests
 themselves.
 
 .. list-table::
@@ -252,6 +252,20 @@ themselves.
      - ``tb_kgl_lane_overrange`` (codes in completed, abandoned and dropped
        instants, unlocked and disabled) and the assertion
        ``a_overrange_per_instant`` in ``kgl_lane_chk``
+   * - R15
+     - A lane that lost its lock late in a drain by instants showed unlocked
+       before the apply, and after a relock and a second loss showed settle
+       for instants that were still drain instants. A lane cleared at the
+       end of such a drain counted a tag error when the sample that met the
+       clear was no valid tag 0, and a relocked lane inside an instant there
+       ignored a valid tag 0 in that cycle.
+     - low
+     - The lane compares tag error markers with the apply in port order. The
+       clear acts before the lock check of the sample it meets, so a valid
+       tag 0 locks the lane and starts the settle and any other sample waits
+       without a tag error, after either kind of drain.
+     - ``tb_kgl_lane_relock_lost``, ``tb_kgl_lane_drain_lock``,
+       ``tb_kgl_lane_clear_sample`` and ``tb_kgl_lane_clear_tag_error``
 
 Points that held when worked through: the history RAM slot schedule, the
 block builder's skid buffers, the link budget, two beats per single, and the
