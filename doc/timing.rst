@@ -386,6 +386,16 @@ flow alone, on a shared machine.
      - 20.7
      - 114 min
      - pass
+   * - ``kgl_ctrl``
+     - 57,636
+     - all
+     - 0
+     - 534.9
+     - 26.3
+     - 884.0
+     - 19.6
+     - 183 min
+     - pass
 
 The ``kgl_egress`` row is from commit 4778814, whose egress RTL is the
 current one. The first layout of the unit (commit 7c889a0) missed hold at the
@@ -412,6 +422,15 @@ cells), and the tightest hold path at the fast corner is a table write
 register into the write data of a calibration macro (20.7 ps). ``kgl_merge``
 has no macro, so the row cut does not change its layout. ``kgl_egress`` was
 laid out with rows cut 2 um around its macros.
+
+The ``kgl_ctrl`` row is from commit a0f9315, whose controller RTL is the
+current one, run with ``NUM_CORES=4`` beside other builds. It is the largest
+unit laid out so far (8,814 flops), and its peak memory was 17.3 GB, all of
+it in detailed routing, which took 127 minutes for five iterations (14,388
+violations after the first, none after the fifth). The worst setup path at
+the slow corner runs from the input ``egress_ctrl_frame_taken`` into a
+frame-mark count capture (7 cells), and the tightest hold path at the fast
+corner is a lane event input straight into its first register (19.6 ps).
 
 The ``kgl_admit`` row is from commit f098847 as well, with the buffer charge
 that lasts until the release, the hold margin and the row cut, run with
