@@ -135,9 +135,12 @@ commit stays pending for a second apply. When the lane pulses
 into the active copy at the end of that cycle, and in the next cycle the new
 settings are visible together with a one-cycle ``ctrl_admit_block_clear``. An
 apply without a commit in progress (a relock) clears admission but copies
-nothing, because only a commit may move the shadow. ``COMMIT``,
+nothing, because only a commit may move the shadow. The copy takes the
+shadow of the apply cycle, so a shadow write that completes in that cycle
+changes only the shadow and waits for the next commit. ``COMMIT``,
 ``STATUS`` bit 1 and ``BLK_STATUS`` bit 8 show a commit as pending from the
-write until its apply.
+cycle after the write up to and including the apply cycle, because the
+in-progress flag clears at its end.
 
 Commit slots come from the time base, one cycle after a count step. At a
 frame boundary the slot is taken, and every count step is a slot when
@@ -286,8 +289,12 @@ Checkers
        cycle after it, count steps of one, sync loads, ``TIME_LO`` reads that
        show the count of the completion cycle, horizon, commit offers
        only to pending blocks, opened only in the cycle after a count step
-       that no sync gave and withdrawn after the ack, active copies that change only after an apply
-       or a frame boundary, clamped windows, run-static settings that move
+       that no sync gave and withdrawn after the ack, a pending bit that
+       clears after the apply cycle of a taken commit and reads of ``COMMIT``,
+       ``STATUS`` and ``BLK_STATUS`` that show it as it stood in their first
+       access cycle, active copies that change only after the apply of a taken
+       commit or a frame boundary and that hold the shadow words written before
+       the apply cycle, clamped windows, run-static settings that move
        only while idle with the run bit clear, a legal coincidence delay, the
        table request held until done, event kinds and blocks, frame marks
        held until taken

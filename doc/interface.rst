@@ -1228,10 +1228,6 @@ completes that is a frame boundary, or in whose own cycle ``CTRL.RUN`` is
 clear or ``FRAME_PERIOD`` is 0. Below, ``S`` is the cycle of that step, in
 which the count takes its new value ``k``.
 
-A commit reads as pending in ``COMMIT``, ``STATUS`` bit 1 and ``BLK_STATUS``
-bit 8 from the cycle after the write until the apply of that block, drain
-included.
-
 A locked block takes the commit at instant ``n``, the first of its instants
 whose channel-3 sample is received in cycle ``S + 3`` or later. That sample
 comes in cycle ``S + 3 + p``, where ``p`` is the phase of the time base in the
@@ -1330,6 +1326,21 @@ settle. For example, a lane that locked again on a tag 0 of cycle
 there locks it at once, and a sample with tag 2 leaves it unlocked without a
 tag error.
 
+An apply in cycle ``A`` (``t0(D) + 126`` after a drain by instants, the cycle
+of the 32nd step after a drain by the time base) takes effect at the end of
+that cycle, as a register write does. The active copy takes the shadow as it
+stands in cycle ``A``, so a shadow write that completes in cycle ``A - 1`` or
+earlier is applied and one that completes in cycle ``A`` or later waits for
+the next commit. ``COMMIT``, ``STATUS`` bit 1 and ``BLK_STATUS`` bit 8 show
+the commit as pending from the cycle after the ``COMMIT`` write up to cycle
+``A``, drain included, and as done from cycle ``A + 1`` on, unless another
+``COMMIT`` write has marked the block pending again. A read of any of them
+samples the bit in its first access cycle, two cycles before ``pready``. For
+example, with ``A`` = 1000 a ``BASELINE`` write that completes in cycle 999 is
+applied and one that completes in cycle 1000 is not. A ``COMMIT`` read whose
+first access cycle is 1000 completes in cycle 1002 and still shows the bit
+set, and one whose first access cycle is 1001 shows it clear.
+
 Settle has a fill phase of ``m + L + d`` instants (with the new settings), then
 a baseline phase that ends with the instant of the first baseline update after
 the clear. The block is idle from the next instant. Arrivals in drain or settle are drain losses. A relock
@@ -1370,9 +1381,9 @@ Concurrent requests
    * - commit while the block is in drain or settle
      - kept pending, started at the first boundary after settle
    * - two commits before a boundary
-     - one apply, with the shadow as it stands at the end of drain
+     - one apply, with the shadow as it stands in the apply cycle
    * - shadow write during drain
-     - taken if it lands before the end of drain
+     - taken when it completes before the apply cycle
    * - equal times from two blocks
      - the lower block is released first, and both can pair
    * - equal times of an original and a delayed copy

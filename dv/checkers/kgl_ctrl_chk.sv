@@ -12,6 +12,7 @@ module kgl_ctrl_chk
     input logic apb_penable,
     input logic apb_pwrite,
     input logic [15:0] apb_paddr,
+    input logic [31:0] apb_pwdata,
     input logic [31:0] apb_prdata,
     input logic apb_pready,
     input logic apb_pslverr,
@@ -32,6 +33,7 @@ module kgl_ctrl_chk
     input logic [NUM_BLOCKS-1:0] ctrl_lane_commit,
     input logic [NUM_BLOCKS-1:0] lane_ctrl_commit_ack,
     input logic [NUM_BLOCKS-1:0] lane_ctrl_apply,
+    input logic [NUM_BLOCKS-1:0] blocks_regs_commit_pending,
     input logic [NUM_BLOCKS-1:0] ctrl_admit_block_clear,
     input kgl_lane_cfg_t [NUM_BLOCKS-1:0] ctrl_lane_cfg,
     input kgl_block_share_cfg_t [NUM_BLOCKS-1:0] ctrl_admit_share_cfg,
@@ -63,8 +65,85 @@ module kgl_ctrl_chk
 
   localparam logic [15:0] TIME_LO_ADDRESS = 16'h0018;
   localparam logic [15:0] TABLE_DATA_ADDRESS = 16'h0064;
+  localparam logic [15:0] STATUS_ADDRESS = 16'h000C;
+  localparam logic [15:0] COMMIT_ADDRESS = 16'h0028;
   localparam int unsigned REGISTER_WAIT = 2;
   localparam int unsigned TABLE_WAIT_LIMIT = 64;
+
+  // Block words, offset / 4
+  localparam logic [5:0] WORD_COARSE_OFFSET = 6'd9;
+  localparam logic [5:0] WORD_WEIGHT = 6'd11;
+  localparam logic [5:0] WORD_BLK_STATUS = 6'd28;
+  localparam int unsigned SHADOW_WORDS = 28;
+  localparam int unsigned SNAP_WORDS_MAX = 32;
+
+  // Words that the apply of a commit moves, all but the run-static offset and
+  // the weights, which follow the frame rule
+  function automatic logic lane_word(input logic [5:0] word);
+    return word < 6'(SHADOW_WORDS) && word != WORD_COARSE_OFFSET && word != WORD_WEIGHT;
+  endfunction
+
+  // Admission fields of the share settings, the ones a commit applies
+  typedef struct packed {
+    logic [TOKEN_RATE_W-1:0] token_rate;
+    logic [TOKEN_DEPTH_W-1:0] token_depth;
+    logic [RESERVED_W-1:0] reserved;
+    logic [CAP_W-1:0] cap;
+  } kgl_admit_cfg_t;
+
+  function automatic int unsigned clamp(input int unsigned value, input int unsigned low,
+                                        input int unsigned high);
+    return (value < low) ? low : ((value > high) ? high : value);
+  endfunction
+
+  // Whether the active copies hold one written shadow word, clamped
+  function automatic logic word_applied(input kgl_lane_cfg_t lane, input kgl_admit_cfg_t admit,
+                                        input logic [4:0] word, input logic [31:0] data);
+    int unsigned pre;
+    int unsigned post;
+    int unsigned channel;
+    channel = 32'(word[1:0]);
+    unique case (word) inside
+      5'd0: begin
+        return {lane.table_bypass, lane.singles_enable, lane.snapshot_enable, lane.pileup_reject,
+                lane.double_mwd, lane.enable} == data[5:0];
+      end
+      5'd1: begin
+        return 32'(lane.m1) == clamp(32'(data[5:0]), 2, 32) &&
+            32'(lane.m2) == clamp(32'(data[13:8]), 2, 32) &&
+            32'(lane.trap_length) == clamp(32'(data[21:16]), 2, 32) && lane.gap == data[29:24];
+      end
+      5'd2: begin
+        return 32'(lane.cft_delay) == clamp(32'(data[3:0]), 1, 8) &&
+            lane.cft_fraction == data[15:8] && lane.walk_shift == data[20:16];
+      end
+      5'd3: return lane.holdoff == data[7:0];
+      5'd4: return lane.baseline_log == data[2:0];
+      5'd5: return lane.arrival_threshold == data[19:0];
+      5'd6: return lane.stuck_limit == data[15:0];
+      5'd7: return admit.token_rate == data[15:0] && admit.token_depth == data[23:16];
+      5'd8: return admit.reserved == data[7:0] && admit.cap == data[25:16];
+      5'd10: begin
+        pre  = clamp(32'(data[5:0]), 0, SNAP_WORDS_MAX);
+        post = 32'(data[13:8]);
+        if (pre + post > SNAP_WORDS_MAX) begin
+          post = SNAP_WORDS_MAX - pre;
+        end else if (pre + post == 0) begin
+          post = 1;
+        end
+        return 32'(lane.snap_pre) == pre && 32'(lane.snap_post) == post &&
+            lane.snap_prescale == data[23:16];
+      end
+      [5'd12 : 5'd15]: begin
+        return 32'(lane.channel[channel].pedestal) == 32'(data[15:0]) &&
+            lane.channel[channel].gain == data[31:16];
+      end
+      [5'd16 : 5'd19]: return lane.channel[channel].inv_tau1 == data[15:0];
+      [5'd20 : 5'd23]: return lane.channel[channel].inv_tau2 == data[15:0];
+      [5'd24 : 5'd27]: return lane.channel[channel].threshold == data[19:0];
+      default: return 1'b1;
+    endcase
+  endfunction
 
   // Cycles of the access phase before pready
   logic [7:0] access_wait_q;
@@ -166,24 +245,138 @@ module kgl_ctrl_chk
 
   // Commit sequence
   logic [NUM_BLOCKS-1:0] pending_q;
+  logic [NUM_BLOCKS-1:0] taken_q;
+  logic [NUM_BLOCKS-1:0] shown_pending;
+  logic [NUM_BLOCKS-1:0] copy;
   kgl_count_t count_q;
   logic sync_accept_q;
   logic count_step;
 
+  // A taken commit stays pending up to its apply cycle A, and reads as done
+  // from A + 1 on
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
+      taken_q <= '0;
       count_q <= '0;
       sync_accept_q <= 1'b0;
     end else begin
       pending_q <= regs_blocks_commit_set | (pending_q & ~lane_ctrl_commit_ack);
+      taken_q <= lane_ctrl_commit_ack | (taken_q & ~lane_ctrl_apply);
       count_q <= time_count;
       sync_accept_q <= sync_accept;
     end
   end
 
+  assign shown_pending = pending_q | taken_q;
+  assign copy = lane_ctrl_apply & taken_q;
+
   // Count step of this cycle, not given by a sync
   assign count_step = (time_count != count_q) && !sync_accept_q;
+
+  // Register reads sample in their first access cycle, two cycles before
+  // pready
+  logic read_done;
+  logic block_page;
+  logic [BLOCK_W-1:0] page_block;
+  logic [5:0] page_word;
+  logic [NUM_BLOCKS-1:0] shown_pending_q;
+  logic [NUM_BLOCKS-1:0] sampled_pending;
+  logic [31:0] sampled_all;
+
+  assign read_done = apb_pready && !apb_pslverr && !apb_pwrite;
+  assign block_page = apb_paddr[15:14] == 2'b00 &&
+      (apb_paddr[13:12] == 2'b01 || apb_paddr[13:12] == 2'b10) && apb_paddr[1:0] == 2'b00;
+  assign page_block = {apb_paddr[13], apb_paddr[11:8]};
+  assign page_word = apb_paddr[7:2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_pending_q <= '0;
+      sampled_pending <= '0;
+    end else begin
+      shown_pending_q <= shown_pending;
+      sampled_pending <= shown_pending_q;
+    end
+  end
+
+  assign sampled_all = 32'(sampled_pending);
+
+  a_commit_pending_shown :
+  assert property (@(posedge clk) disable iff (!checking)
+      blocks_regs_commit_pending == shown_pending);
+  a_commit_read_pending :
+  assert property (@(posedge clk) disable iff (!checking)
+      read_done && apb_paddr == COMMIT_ADDRESS |->
+      apb_prdata[NUM_BLOCKS-1:0] == sampled_pending);
+  a_status_read_pending :
+  assert property (@(posedge clk) disable iff (!checking)
+      read_done && apb_paddr == STATUS_ADDRESS |-> apb_prdata[1] == |sampled_pending);
+  a_blk_status_read_pending :
+  assert property (@(posedge clk) disable iff (!checking)
+      read_done && block_page && page_word == WORD_BLK_STATUS |->
+      apb_prdata[8] == sampled_all[page_block]);
+
+  // Shadow words as written over APB. A write that completes in cycle c shows
+  // here from c + 1, so in the apply cycle A these hold the writes that
+  // completed in A - 1 or earlier, which are exactly the ones the apply takes.
+  logic shadow_write;
+  logic [NUM_BLOCKS-1:0][SHADOW_WORDS-1:0][31:0] shadow_q;
+  logic [NUM_BLOCKS-1:0][SHADOW_WORDS-1:0] written_q;
+  logic [NUM_BLOCKS-1:0][SHADOW_WORDS-1:0][31:0] taken_shadow_q;
+  logic [NUM_BLOCKS-1:0][SHADOW_WORDS-1:0] taken_written_q;
+  logic [NUM_BLOCKS-1:0] copy_matches;
+
+  assign shadow_write = apb_pready && !apb_pslverr && apb_pwrite && block_page && lane_word(
+      page_word
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      taken_written_q <= '0;
+    end else begin
+      if (shadow_write) begin
+        written_q[page_block][page_word[4:0]] <= 1'b1;
+      end
+      for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+        if (copy[block]) begin
+          taken_written_q[block] <= written_q[block];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (shadow_write) begin
+      shadow_q[page_block][page_word[4:0]] <= apb_pwdata;
+    end
+    for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+      if (copy[block]) begin
+        taken_shadow_q[block] <= shadow_q[block];
+      end
+    end
+  end
+
+  always_comb begin
+    kgl_admit_cfg_t admit;
+    for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+      admit = '{
+          token_rate: ctrl_admit_share_cfg[block].token_rate,
+          token_depth: ctrl_admit_share_cfg[block].token_depth,
+          reserved: ctrl_admit_share_cfg[block].reserved,
+          cap: ctrl_admit_share_cfg[block].cap
+      };
+      copy_matches[block] = 1'b1;
+      for (int word = 0; word < int'(SHADOW_WORDS); word++) begin
+        if (taken_written_q[block][word] && !word_applied(
+                ctrl_lane_cfg[block], admit, 5'(word), taken_shadow_q[block][word]
+            )) begin
+          copy_matches[block] = 1'b0;
+        end
+      end
+    end
+  end
 
   for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
     a_commit_when_pending :
@@ -207,11 +400,14 @@ module kgl_ctrl_chk
     ) |-> ctrl_admit_block_clear[block] == $past(
         lane_ctrl_apply[block]
     ));
+
+    // Only the apply of a taken commit moves the active copy, at the end of
+    // its cycle, and it takes the shadow of that cycle
     a_lane_cfg_at_apply :
     assert property (@(posedge clk) disable iff (!checking) $past(
         rst_n
     ) && !$past(
-        lane_ctrl_apply[block]
+        copy[block]
     ) |-> $stable(
         ctrl_lane_cfg[block]
     ));
@@ -219,7 +415,7 @@ module kgl_ctrl_chk
     assert property (@(posedge clk) disable iff (!checking) $past(
         rst_n
     ) && !$past(
-        lane_ctrl_apply[block]
+        copy[block]
     ) |-> $stable(
         {
           ctrl_admit_share_cfg[block].token_rate,
@@ -228,6 +424,8 @@ module kgl_ctrl_chk
           ctrl_admit_share_cfg[block].cap
         }
     ));
+    a_shadow_taken_at_apply :
+    assert property (@(posedge clk) disable iff (!checking) copy[block] |=> copy_matches[block]);
     a_weights_at_egress_apply :
     assert property (@(posedge clk) disable iff (!checking) $past(
         rst_n
