@@ -214,10 +214,10 @@ Tests
        the lane, and the drain must still start at ``n``. The test computes
        from the specification the start step, ``n`` of each block and the
        first drain instant, and checks in the model the pending bit from the
-       cycle after the write, the first drain instant to the cycle, the apply
-       between the last drain instant and the next one with the pending bit
-       clearing there, the drain losses and pile-ups, and ``FRAME_NUMBER``
-       at every step. The chip is compared with the model through ``FRAME_NUMBER`` read
+       cycle after the write up to the apply in t0(D) + 126, the first drain
+       instant to the cycle, the end of the drain between the last drain
+       instant and the next one, the drain losses and pile-ups, and
+       ``FRAME_NUMBER`` at every step. The chip is compared with the model through ``FRAME_NUMBER`` read
        across the boundary, ``COMMIT`` and ``STATUS`` bit 1 after the write,
        ``BLK_STATUS`` a frame before a late start, in mid-drain and in
        settle, the counters of the tested blocks once idle, the hits and
@@ -248,23 +248,27 @@ Tests
      -
    * - ``kgl_top_relock_apply_cycle``
      - 16, 14, 128
-     - Block 2, driven by the test with its pedestals, takes 35 commits
-       with ``FRAME_PERIOD`` 0, each drained by instants from D. In seven
-       rounds the lane keeps its lock, and in 28 it loses the lock in
-       instant D + 8 and locks again on a tag 0 of cycle t0(D) + 121 to
-       t0(D) + 124, so the last drain instant ends in each of the cycles
-       t0(D) + 124 to t0(D) + 127 around the apply in A = t0(D) + 126. In
-       each set of seven rounds a read of ``COMMIT``, ``STATUS`` or
-       ``BLK_STATUS`` samples in A - 2, A - 1, A, A + 1 or A + 2, and a
-       ``BASELINE`` write that raises B from 2 to 4 completes in A - 2, A + 1
-       or A + 2. The pending bit of a read must equal the model's in the
-       cycle it samples, which must be set up to A - 1 and clear from A + 1
-       on. A read that samples in A is printed only, because the
-       specification does not say whether the apply cycle still shows the
-       commit. The model must settle with B = 4 after the write in A - 2 and
-       with B = 2 after the later ones, and the block's dead time, tag
-       errors, drain losses, status, ``COMMIT`` and ``BASELINE`` must equal
-       the model once it is idle again, then every counter at the end.
+     - Block 2, driven by the test with its pedestals, takes commits with
+       ``FRAME_PERIOD`` 0 in 117 rounds, in sets of nine. Five sets drain by
+       instants from D with the apply in A = t0(D) + 126. In one of them the
+       lane keeps its lock, and in four it loses the lock in instant D + 8 and
+       locks again on a tag 0 of cycle t0(D) + 121 to t0(D) + 124, so the last
+       drain instant ends in each of the cycles t0(D) + 124 to t0(D) + 127.
+       Eight sets drain by the time base with the apply in A = S + 128. In four
+       a commit drained by instants disables the block before each round, and
+       the round's commit enables it again, with the lane's tag 0 in A to
+       A + 3. In four the lane loses its lock before the commit is written and
+       locks again on a tag 0 of S + 60 or S + 62, inside the drain, or of A or
+       A + 1. In each set a read of ``COMMIT``, ``STATUS`` or ``BLK_STATUS``,
+       taken in turn, samples in A - 2, A - 1, A, A + 1 or A + 2, and a
+       ``BASELINE`` write that raises B from 2 to 4 completes in A - 2, A - 1,
+       A, A + 1 or A + 2. The model's pending bit must be set up to A and clear
+       from A + 1 on, and the pending bit of every read must equal the model's
+       in the cycle it samples. The model must settle with B = 4 after a write
+       that completes by A - 1 and with B = 2 after a later one, and the
+       block's dead time, tag errors, drain losses, status, ``COMMIT`` and
+       ``BASELINE`` must equal the model once it is idle again, then every
+       counter at the end.
      -
    * - ``kgl_top_pairs``
      - 16, 14, 128

@@ -316,6 +316,7 @@ struct kgl_block {
     int drain_dead;
     int drain_clock;
     int apply_early;
+    int apply_again;
     int staged;
     struct kgl_model_block_config staged_config;
 

@@ -119,6 +119,7 @@ void kgl_lane_apply(struct kgl_model *model, int b)
     *active = block->staged ? block->staged_config : block->shadow;
     block->staged = 0;
     block->apply_early = 0;
+    block->apply_again = 0;
     block->commit_taken = 0;
 
     /* clamp the window fields */
@@ -751,6 +752,8 @@ void kgl_lane_cycle(struct kgl_model *model, int b)
     int sample = input->sample & ((1 << model->sample_width) - 1);
     int step = model->phase == 0 && block->phase_seen == 3;
 
+    if (block->apply_again)
+        kgl_lane_apply(model, b);
     if (block->drain_hold > 0)
         block->drain_hold--;
     if (block->drain_clock >= 0 && block->drain_clock < DRAIN_CLEAR_CLOCK &&
@@ -797,9 +800,10 @@ void kgl_lane_cycle(struct kgl_model *model, int b)
         block->start_delay--;
 }
 
-/* Time base step of a block. A drain by the time base ends at its 32nd step
- * even when the lane locked again, and the apply meets the sample of the next
- * cycle. A sync accepted in phase 0, 1 or 2 also comes here but is no step. */
+/* Time base step of a block, called in the cycle before the step. A drain by
+ * the time base ends at its 32nd step even when the lane locked again, and the
+ * apply meets the sample of the step cycle. A sync accepted in phase 0, 1 or 2
+ * also comes here but is no step. */
 void kgl_lane_tick(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
@@ -818,9 +822,16 @@ void kgl_lane_tick(struct kgl_model *model, int b)
             block->counter[KGL_COUNT_DEAD_TIME]++;
             block->drain_dead++;
         }
+        /* The lane is cleared here for the sample of the apply cycle, but the
+         * apply takes the shadow as it stands in that cycle and shows the
+         * commit pending in it, so the settings are taken once more before
+         * that sample. No sample comes in between, so the second clear finds
+         * the lane as the first one left it. */
         if (block->drain_steps >= KGL_MODEL_DRAIN_INSTANTS) {
             block->locked = 0;
             kgl_lane_apply(model, b);
+            block->commit_taken = 1;
+            block->apply_again = 1;
         }
         return;
     }

@@ -1200,24 +1200,30 @@ static void test_commit_locked(int skew)
 }
 
 /* A commit written in cycle 0 to a disabled block starts at the step of cycle
- * 4 and applies at the end of cycle 131. A sync accepted in phase 1 is no
- * step, so the remaining steps come 2 cycles later, one in phase 3 is a step,
- * and one that loads the count at the first step does not start the commit. */
-static void test_sync_drain(long sync_cycle, long apply_cycle)
+ * 4 and applies in cycle 132. The lane is cleared for the sample of that cycle,
+ * and the pending bit shows up to it. A sync accepted in phase 1 is no step, so
+ * the remaining steps come 2 cycles later, one in phase 3 is a step, and one
+ * that loads the count at the first step does not start the commit. */
+static void test_sync_drain(long sync_cycle, long apply)
 {
     struct kgl_model *model = fresh(1, 14, 128);
     long cycle;
 
     kgl_model_shadow(model, 0)->enable = 1;
     model->global.sync_value = 1000;
-    for (cycle = 0; cycle <= apply_cycle; cycle++) {
+    for (cycle = 0; cycle <= apply; cycle++) {
         if (cycle == 1)
             kgl_model_commit(model, 1);
         kgl_model_cycle(model, cycle == sync_cycle);
-        if (cycle == apply_cycle - 1)
+        if (cycle == apply - 2)
             CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_DRAIN);
+        if (cycle == apply - 1) {
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_UNLOCKED);
+            CHECK_EQ(kgl_model_pending(model), 1);
+        }
     }
     CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_UNLOCKED);
+    CHECK_EQ(kgl_model_pending(model), 0);
     CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_DEAD_TIME), 0);
     kgl_model_free(model);
 }
@@ -1225,10 +1231,10 @@ static void test_sync_drain(long sync_cycle, long apply_cycle)
 /* A commit that reached a locked, idle block is still taken when the lock is
  * lost before its deciding instant, and the drain counts the 32 steps after
  * channel 3 of that instant was due. Without skew the commit starts at cycle 80,
- * instant 20 decides at 83 and the apply ends cycle 207. With skew 1 it starts
- * at 84, instant 21 decides at 88, and the apply ends cycle 215 even though the
+ * instant 20 decides at 83 and the apply is in cycle 208. With skew 1 it starts
+ * at 84, instant 21 decides at 88, and the apply is in 216 even though the
  * lock is lost at 85. */
-static void test_commit_lock_loss(int skew, int valid_cycles, long apply_cycle)
+static void test_commit_lock_loss(int skew, int valid_cycles, long apply)
 {
     struct kgl_model *model = fresh(1, 14, 128);
     struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
@@ -1256,10 +1262,12 @@ static void test_commit_lock_loss(int skew, int valid_cycles, long apply_cycle)
         kgl_model_lane(model, 0, 1, tag & 3, 1000);
         kgl_model_cycle(model, 0);
     }
-    for (; cycle <= apply_cycle; cycle++) {
+    for (; cycle <= apply; cycle++) {
         kgl_model_cycle(model, 0);
-        if (cycle == apply_cycle - 1)
+        if (cycle == apply - 2)
             CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_DRAIN);
+        if (cycle == apply - 1)
+            CHECK_EQ(kgl_model_pending(model), 1);
     }
     CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_UNLOCKED);
     CHECK_EQ(kgl_model_pending(model), 0);
@@ -1387,6 +1395,60 @@ static void test_drain_apply_cycle(int relock, int write_offset, int taken)
     CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_TAG_ERRORS), relock >= 0 ? 1 : 0);
     CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_IDLE);
     CHECK_EQ(kgl_model_heff(model, 0), taken ? 40 : 24);
+    kgl_model_free(model);
+}
+
+/* A drain by the time base applies in the cycle of its 32nd step. A commit
+ * written in cycle 0 starts at the step of cycle 4 and applies in cycle 132:
+ * the pending bit is clear from 133 on, and a shadow write that completes in
+ * 131 or earlier is taken, one in 132 or later is not. Kind 0 is a disabled
+ * block that the commit enables, kind 1 an enabled block whose lane is
+ * unlocked at the start and locks again in cycle 100, inside the drain, and
+ * kind 2 a disabled block that only the late write enables. The late write
+ * raises the hold-off in kinds 0 and 1. The lane's tag 0 comes in the apply
+ * cycle, so a block that comes out of the apply enabled locks on it. */
+static void test_timed_apply_cycle(int kind, int write_offset, int taken)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    const long apply = 132;
+    long cycle;
+    int c;
+
+    config->m1 = 2;
+    config->trap_length = 2;
+    config->cft_delay = 1;
+    config->baseline_log = 0;
+    config->arrival_threshold = 500;
+    config->holdoff = 24;
+    for (c = 0; c < 4; c++)
+        config->channel[c].pedestal = 1000;
+    if (kind == 1)
+        enable_now(model, 0);
+    config->enable = kind != 2;
+
+    for (cycle = 0; cycle <= apply + 1; cycle++) {
+        if (cycle == 1)
+            kgl_model_commit(model, 1);
+        drive_cycle(model, kind != 1 || cycle >= 100, (int)(cycle & 3));
+        if (cycle == 4)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_DRAIN);
+        if (cycle == apply + write_offset) {
+            if (kind == 2)
+                config->enable = 1;
+            else
+                config->holdoff = 40;
+        }
+        if (cycle == apply - 1 || cycle == apply)
+            CHECK_EQ(kgl_model_pending(model), cycle == apply ? 0 : 1);
+    }
+    if (kind == 2 && !taken) {
+        CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_DISABLED);
+    } else {
+        CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_SETTLE);
+        CHECK_EQ(kgl_model_heff(model, 0), kind != 2 && taken ? 40 : 24);
+    }
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_TAG_ERRORS), 0);
     kgl_model_free(model);
 }
 
@@ -1538,6 +1600,8 @@ static void test_registers(void)
 int main(void)
 {
     int relock;
+    int kind;
+    int offset;
 
     test_mwd_single();
     test_mwd_double();
@@ -1567,17 +1631,21 @@ int main(void)
     test_arrival(1);
     test_commit_locked(0);
     test_commit_locked(1);
-    test_sync_drain(-1, 131);
-    test_sync_drain(41, 133);
-    test_sync_drain(43, 131);
-    test_sync_drain(3, 135);
-    test_commit_lock_loss(0, 1, 207);
-    test_commit_lock_loss(1, 4, 215);
+    test_sync_drain(-1, 132);
+    test_sync_drain(41, 134);
+    test_sync_drain(43, 132);
+    test_sync_drain(3, 136);
+    test_commit_lock_loss(0, 1, 208);
+    test_commit_lock_loss(1, 4, 216);
     test_relock_lost(521, 31);
     test_relock_lost(525, 31);
     for (relock = -1; relock < 4; relock++) {
         test_drain_apply_cycle(relock, -1, 1);
         test_drain_apply_cycle(relock, 0, 0);
+    }
+    for (kind = 0; kind < 3; kind++) {
+        for (offset = -2; offset < 2; offset++)
+            test_timed_apply_cycle(kind, offset, offset < 0);
     }
     test_packets();
     test_checker();

@@ -33,6 +33,10 @@ if (1) begin : kgl_top_commit_frame
   localparam longint DRAIN_READ_CYCLES = 64;
   localparam longint SETTLE_READ_CYCLES = 160;
 
+  // The apply of a drain by instants from D is in cycle t0(D) + 126, and the
+  // lane leaves the drain after channel 3 of D + 31, in t0(D) + 127 or later
+  localparam longint APPLY_AFTER = 126;
+
   // A step with an exponential tail, split evenly over the four channels, so
   // its arrival is the instant of the step
   localparam int PULSE_INSTANTS = 40;
@@ -581,9 +585,10 @@ if (1) begin : kgl_top_commit_frame
         u_bench.error($sformatf("commit %0d: block %0d applies in cycle %0d, drain from cycle %0d",
                                 commit, block_of(k), apply_cycle[k], drain_due));
       end
-      if (pending_cleared[k] != apply_cycle[k]) begin
+      if (pending_cleared[k] != drain_due - 3 + APPLY_AFTER) begin
         u_bench.error($sformatf("commit %0d: block %0d pending until cycle %0d, apply in cycle %0d",
-                                commit, block_of(k), pending_cleared[k], apply_cycle[k]));
+                                commit, block_of(k), pending_cleared[k],
+                                drain_due - 3 + APPLY_AFTER));
       end
       if (kgl_dpi_counter(u_bench.model, block_of(k), DRAIN_LOSS_OFFSET) - losses[k] !=
           expected_losses ||

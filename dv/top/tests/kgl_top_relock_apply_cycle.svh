@@ -1,42 +1,53 @@
-// Pending bit and shadow write in the cycles around the apply of a drain by instants whose lane locks again before it
+// Pending bit and shadow write in the cycles around the apply of a drain by instants or by the time base
 if (1) begin : kgl_top_relock_apply_cycle
   localparam int BLOCK = 2;
   localparam int CHANNELS = 4;
   localparam int SETTLE_CYCLES = 4000;
   localparam longint INSTANT = 4;
   localparam longint unsigned CYCLE_LIMIT = 2_000_000;
+  localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
 
-  // Cycles after t0(D): the apply, the lock loss in slot 1 of instant D + 8
-  // and the relock on a tag 0 of cycle t0(D) + 121 + phase, which puts
-  // channel 3 of the last drain instant in t0(D) + 124 + phase. Phase -1
-  // keeps the lock.
+  // Drain kinds and their variants. A drain by instants has its apply in
+  // t0(D) + 126. Its lane loses the lock in slot 1 of instant D + 8 and locks
+  // again on a tag 0 of cycle t0(D) + 121 + variant, which puts channel 3 of
+  // the last drain instant in t0(D) + 124 + variant, and variant -1 keeps the
+  // lock. A drain by the time base has its apply in S + 128. For a disabled
+  // block the commit enables, the lane's tag 0 comes in A + variant. A lane
+  // unlocked at the start locks again on a tag 0 of S + 60 or S + 62, inside
+  // the drain, or of A or A + 1.
+  localparam int BY_INSTANTS = 0;
+  localparam int DISABLED = 1;
+  localparam int UNLOCKED = 2;
+  localparam int DRAIN_KINDS = 3;
+  localparam int FIRST_VARIANT[DRAIN_KINDS] = '{-1, 0, 0};
+  localparam int LAST_VARIANT[DRAIN_KINDS] = '{3, 3, 3};
   localparam longint APPLY_AFTER = 126;
   localparam longint LOSS_AFTER = 33;
   localparam longint RELOCK_AFTER = 121;
-  localparam int FIRST_PHASE = -1;
-  localparam int LAST_PHASE = 3;
+  localparam longint TIMED_APPLY_AFTER = 128;
+  localparam longint UNLOCKED_RELOCK[4] = '{60, 62, 128, 129};
 
   // Round kinds: the cycle of a read, the first access cycle in which it
   // samples the register, and of a BASELINE write, the cycle in which it
-  // completes, both against the apply cycle. A read that samples in the apply
-  // cycle itself is printed, not compared, and no write completes in the
-  // cycle before the apply or in it, because the specification leaves those
-  // cases open.
-  localparam int KINDS = 7;
+  // completes, both against the apply cycle. A write that completes by
+  // A - 1 is applied, a later one waits for the next commit.
+  localparam int KINDS = 9;
   localparam int NONE = 99;
-  localparam int READ_OFFSET[KINDS] = '{-2, -1, 0, 1, 2, NONE, NONE};
-  localparam int WRITE_OFFSET[KINDS] = '{NONE, NONE, -2, -2, -2, 1, 2};
-  localparam int OPEN_READ = 0;
-  localparam int LAST_TAKEN = -2;
+  localparam int READ_OFFSET[KINDS] = '{-2, -1, 0, 1, 2, NONE, NONE, 1, 2};
+  localparam int WRITE_OFFSET[KINDS] = '{NONE, NONE, -2, -2, -2, 1, 2, -1, 0};
+  localparam int LAST_TAKEN = -1;
 
   // A settle with B = 4 lasts about 300 instants, one with B = 2 about 110
   localparam int BASELINE_COMMIT = 2;
   localparam int BASELINE_NEAR = 4;
   localparam longint LONG_SETTLE_INSTANTS = 200;
 
+  localparam int CTRL_ADDRESS = 'h1000 + 'h100 * BLOCK;
   localparam int BASELINE_ADDRESS = 'h1000 + 'h100 * BLOCK + 'h10;
+  localparam int ENABLE_BIT = 0;
   localparam int STATUS_PENDING_BIT = 1;
   localparam int BLK_STATUS_PENDING_BIT = 8;
+  localparam int STATE_DISABLED = 0;
   localparam int STATE_IDLE = 1;
   localparam int STATE_DRAIN = 3;
   localparam int STATE_SETTLE = 4;
@@ -50,10 +61,11 @@ if (1) begin : kgl_top_relock_apply_cycle
   int commit_address;
   int status_address;
   int blk_status_address;
+  int blk_ctrl;
+  int reads_posted;
   int reads_compared;
-  int reads_open;
   int writes_taken;
-  int relocks;
+  int tag_errors;
   bit pending_at[longint];
   int phase_at[longint];
 
@@ -102,30 +114,40 @@ if (1) begin : kgl_top_relock_apply_cycle
     return offset < 0 ? $sformatf("A - %0d", -offset) : $sformatf("A + %0d", offset);
   endfunction
 
+  function automatic string drain_text(int drain, int variant);
+    case (drain)
+      BY_INSTANTS: return $sformatf("drain by instants, relock phase %0d", variant);
+      DISABLED: return $sformatf("disabled block, tag 0 in A + %0d", variant);
+      default:
+      return $sformatf("lane unlocked at the start, relock in S + %0d", UNLOCKED_RELOCK[variant]);
+    endcase
+  endfunction
+
   task automatic wait_for(longint at);
     while (next_cycle() < at) @(negedge u_bench.clk);
     if (next_cycle() != at) u_bench.error($sformatf("cycle %0d passed unseen", at));
   endtask
 
-  // The read of one round, by the register it goes to
-  function automatic int read_address(int round);
-    case (round % 3)
+  // Reads go to COMMIT, STATUS and BLK_STATUS in turn
+  function automatic int read_address(int read);
+    case (read % 3)
       0: return commit_address;
       1: return status_address;
       default: return blk_status_address;
     endcase
   endfunction
 
-  function automatic int pending_bit(int round);
-    case (round % 3)
+  function automatic int pending_bit(int read);
+    case (read % 3)
       0: return BLOCK;
       1: return STATUS_PENDING_BIT;
       default: return BLK_STATUS_PENDING_BIT;
     endcase
   endfunction
 
-  // Model and chip back to an idle block, then its counters and registers
-  task automatic finish_round(int round);
+  // Model and chip back to a quiet block in the given state, then its
+  // counters and registers
+  task automatic finish_round(int round, int state);
     int stable = 0;
     int last_dead = -1;
     int polls = 0;
@@ -140,7 +162,7 @@ if (1) begin : kgl_top_relock_apply_cycle
       u_bench.run_instants(1);
       dead = kgl_dpi_counter(u_bench.model, BLOCK, DEAD_TIME_OFFSET);
       void'(kgl_dpi_apb_read(u_bench.model, commit_address, pending));
-      if (kgl_dpi_state(u_bench.model, BLOCK) == STATE_IDLE && pending == 0 && dead == last_dead) begin
+      if (kgl_dpi_state(u_bench.model, BLOCK) == state && pending == 0 && dead == last_dead) begin
         stable++;
       end else begin
         stable = 0;
@@ -154,7 +176,7 @@ if (1) begin : kgl_top_relock_apply_cycle
                          model_data);
       u_bench.run_instants(QUIET_INSTANTS);
       polls++;
-    end while ((pending != 0 || status[2:0] != STATE_IDLE[2:0]) && polls < POLL_LIMIT);
+    end while ((pending != 0 || status[2:0] != state[2:0]) && polls < POLL_LIMIT);
     if (polls == POLL_LIMIT) begin
       u_bench.error($sformatf("round %0d: block %0d still busy with the commit, BLK_STATUS %03h",
                               round, BLOCK, status));
@@ -167,10 +189,18 @@ if (1) begin : kgl_top_relock_apply_cycle
     u_bench.read_register(BASELINE_ADDRESS, value);
   endtask
 
-  task automatic run_round(int index, int phase, int kind);
+  // A commit that clears the enable, drained by instants from a locked idle block
+  task automatic disable_block(int round);
+    u_bench.write_register(CTRL_ADDRESS, blk_ctrl & ~(1 << ENABLE_BIT), 0);
+    u_bench.write_register(commit_address, 1 << BLOCK, 0);
+    finish_round(round, STATE_DISABLED);
+  endtask
+
+  task automatic run_round(int index, int drain, int variant, int kind);
     int ticket;
     int read_ticket = -1;
     int write_ticket = -1;
+    int read = -1;
     int rtl_error;
     int rtl_data;
     int model_error;
@@ -181,41 +211,60 @@ if (1) begin : kgl_top_relock_apply_cycle
     longint decide;
     longint first;
     longint apply;
+    longint drain_start;
     longint read_post = -1;
     longint write_post = -1;
     longint settle_cycles = 0;
     bit taken;
 
+    if (drain == DISABLED) disable_block(index);
+
+    // A lane unlocked at the start loses its lock before the commit is written
+    if (drain == UNLOCKED) begin
+      gap_first = next_cycle() + 1;
+      gap_end   = NEVER;
+    end
     u_bench.write_register(BASELINE_ADDRESS, BASELINE_COMMIT, 0);
+    if (drain == DISABLED) u_bench.write_register(CTRL_ADDRESS, blk_ctrl, 0);
     ticket = u_bench.apb_post(ACCESS_WRITE, commit_address, 1 << BLOCK, STROBE_ALL);
     u_bench.apb_wait(ticket, rtl_error, rtl_data, model_error, model_data);
     u_bench.check_access(ACCESS_WRITE, commit_address, 1 << BLOCK, 0, 0, rtl_error, rtl_data,
                          model_error, model_data);
     written = longint'(u_bench.apb_cycle(ticket));
 
-    // The start step S is the first step after the write, and instant D the
-    // first whose channel 3 comes in S + 3 or later
+    // The start step S is the first step after the write. A locked lane
+    // drains from instant D, the first whose channel 3 comes in S + 3 or
+    // later, and any other from S.
     step = written + 1;
     while ((phase_at[written] + int'(step - written)) % 4 != 0) step++;
-    decide = step + 3;
-    while (tag_at(decide) != CHANNELS - 1) decide++;
-    first = decide - longint'(CHANNELS) + 1;
-    apply = first + APPLY_AFTER;
-    if (phase >= 0) begin
-      gap_first = first + LOSS_AFTER;
-      gap_end   = first + RELOCK_AFTER + longint'(phase);
+    if (drain == BY_INSTANTS) begin
+      decide = step + 3;
+      while (tag_at(decide) != CHANNELS - 1) decide++;
+      first = decide - longint'(CHANNELS) + 1;
+      apply = first + APPLY_AFTER;
+      drain_start = decide;
+      if (variant >= 0) begin
+        gap_first = first + LOSS_AFTER;
+        gap_end   = first + RELOCK_AFTER + longint'(variant);
+      end
+    end else begin
+      apply = step + TIMED_APPLY_AFTER;
+      drain_start = step;
+      if (drain == DISABLED) tag_base = apply + longint'(variant);
+      else gap_end = step + UNLOCKED_RELOCK[variant];
     end
     if (READ_OFFSET[kind] != NONE) read_post = apply + longint'(READ_OFFSET[kind]) - 2;
     if (WRITE_OFFSET[kind] != NONE) write_post = apply + longint'(WRITE_OFFSET[kind]) - 4;
 
-    // The model enters the drain with channel 3 of D
-    wait_for(decide);
+    // The model enters the drain with channel 3 of D, or at the start step
+    wait_for(drain_start);
     if (kgl_dpi_state(u_bench.model, BLOCK) == STATE_DRAIN) begin
-      u_bench.error($sformatf("round %0d: the model drains before instant D", index));
+      u_bench.error($sformatf("round %0d: the model drains before cycle %0d", index, drain_start));
     end
-    wait_for(decide + 1);
+    wait_for(drain_start + 1);
     if (kgl_dpi_state(u_bench.model, BLOCK) != STATE_DRAIN) begin
-      u_bench.error($sformatf("round %0d: the model does not drain from instant D", index));
+      u_bench.error($sformatf("round %0d: the model does not drain from cycle %0d", index,
+                              drain_start));
     end
 
     // A read samples in its first access cycle, two cycles before it completes
@@ -224,13 +273,15 @@ if (1) begin : kgl_top_relock_apply_cycle
         write_ticket = u_bench.apb_post(ACCESS_WRITE, BASELINE_ADDRESS, BASELINE_NEAR, STROBE_ALL);
       end
       if (next_cycle() == read_post) begin
-        read_ticket = u_bench.apb_post(ACCESS_READ, read_address(index), 0, 0);
+        read = reads_posted++;
+        read_ticket = u_bench.apb_post(ACCESS_READ, read_address(read), 0, 0);
       end
       @(negedge u_bench.clk);
     end
 
     // The model's pending bit from the specification
-    if (!pending_at[apply-2] || !pending_at[apply-1] || pending_at[apply+1] || pending_at[apply+2]) begin
+    if (!pending_at[apply-2] || !pending_at[apply-1] || !pending_at[apply] || pending_at[apply+1] ||
+        pending_at[apply+2]) begin
       u_bench.error($sformatf(
                     "round %0d: the model's pending bit in cycles A - 2 to A + 2 is %0b%0b%0b%0b%0b",
                     index,
@@ -261,22 +312,23 @@ if (1) begin : kgl_top_relock_apply_cycle
                                 sampled, read_post + 2));
       end
       if (rtl_error != 0) begin
-        u_bench.error($sformatf("round %0d: read of %04h with pslverr", index, read_address(index)
-                      ));
-      end else if (READ_OFFSET[kind] == OPEN_READ) begin
-        reads_open++;
-        $display("round %0d: read of %04h sampled in the apply cycle shows pending %0b (not compared)",
-                 index, read_address(index), rtl_data[pending_bit(index)]);
+        u_bench.error($sformatf("round %0d: read of %04h with pslverr", index, read_address(read)));
       end else begin
         reads_compared++;
-        if (rtl_data[pending_bit(index)] != expected[0]) begin
+        if (rtl_data[pending_bit(read)] != expected[0]) begin
           u_bench.error($sformatf(
-                        "round %0d, relock phase %0d: read of %04h sampled in %s shows pending %0b, expected %0b",
+                        "round %0d, %s: read of %04h sampled in %s shows pending %0b, expected %0b",
                         index,
-                        phase,
-                        read_address(index),
-                        offset_text(READ_OFFSET[kind]),
-                        rtl_data[pending_bit(index)],
+                        drain_text(
+                            drain, variant
+                        ),
+                        read_address(
+                            read
+                        ),
+                        offset_text(
+                            READ_OFFSET[kind]
+                        ),
+                        rtl_data[pending_bit(read)],
                         expected[0]
                         ));
         end
@@ -297,14 +349,15 @@ if (1) begin : kgl_top_relock_apply_cycle
       u_bench.error($sformatf("round %0d: the model settles with an unwritten BASELINE", index));
     end
     writes_taken += int'(taken);
-    finish_round(index);
-    relocks += int'(phase >= 0);
-    if (kgl_dpi_counter(u_bench.model, BLOCK, TAG_ERRORS_OFFSET) != relocks) begin
-      u_bench.error($sformatf("round %0d: the model counts %0d tag errors after %0d relocks", index,
-                              kgl_dpi_counter(u_bench.model, BLOCK, TAG_ERRORS_OFFSET), relocks));
+    finish_round(index, STATE_IDLE);
+    tag_errors += int'((drain == BY_INSTANTS && variant >= 0) || drain == UNLOCKED);
+    if (kgl_dpi_counter(u_bench.model, BLOCK, TAG_ERRORS_OFFSET) != tag_errors) begin
+      u_bench.error($sformatf("round %0d: the model counts %0d tag errors, expected %0d", index,
+                              kgl_dpi_counter(u_bench.model, BLOCK, TAG_ERRORS_OFFSET),
+                              tag_errors));
     end
-    $display("round %0d: relock phase %0d, t0(D) in cycle %0d, apply in %0d, read sampled in %s, write in %s, settle %0d instants",
-             index, phase, first, apply, offset_text(READ_OFFSET[kind]),
+    $display("round %0d: %s, start step %0d, apply in %0d, read sampled in %s, write in %s, settle %0d instants",
+             index, drain_text(drain, variant), step, apply, offset_text(READ_OFFSET[kind]),
              offset_text(WRITE_OFFSET[kind]), settle_cycles / INSTANT);
 
     // the lane goes on from its relock
@@ -335,15 +388,18 @@ if (1) begin : kgl_top_relock_apply_cycle
     u_bench.pulse_sync();
     u_bench.link.set_profile(LINK_10G);
     u_bench.run_sequence("run");
+    u_bench.read_register(CTRL_ADDRESS, blk_ctrl);
 
-    for (int phase = FIRST_PHASE; phase <= LAST_PHASE; phase++) begin
-      for (int kind = 0; kind < KINDS; kind++) begin
-        run_round(index, phase, kind);
-        index++;
+    for (int drain = 0; drain < DRAIN_KINDS; drain++) begin
+      for (int variant = FIRST_VARIANT[drain]; variant <= LAST_VARIANT[drain]; variant++) begin
+        for (int kind = 0; kind < KINDS; kind++) begin
+          run_round(index, drain, variant, kind);
+          index++;
+        end
       end
     end
-    $display("%0d reads compared, %0d sampled in the apply cycle, %0d rounds settled with the near write",
-             reads_compared, reads_open, writes_taken);
+    $display("%0d reads compared, %0d rounds settled with the near write", reads_compared,
+             writes_taken);
 
     u_bench.drain_and_check();
     u_bench.check_identity(1'b1);

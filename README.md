@@ -187,11 +187,3 @@ built yet.
   hold the merge depends on the traffic, and on seed 4 (not in the suite) it
   comes only after the apply, so the singles are held by the merge horizon
   alone. No port shows the hold, so the test does not check it.
-- The specification does not say whether a status read that samples in
-  the cycle of an apply still shows the commit as pending, nor whether a
-  shadow write that completes in the cycle before the apply, or in the
-  apply cycle itself, is applied. `kgl_top_relock_apply_cycle` leaves these
-  cases out. The model shows the commit in the apply cycle and applies a
-  write from the cycle before it in a drain by instants, but a drain by the
-  time base clears the bit in its apply cycle and leaves that write for the
-  next commit.
