@@ -1078,15 +1078,16 @@ under Running, and at 16 blocks the same path has 613.0 ps.
 Not yet run
 -----------
 
-- ``make pnr`` has passed on ``kgl_merge``, ``kgl_admit``, ``kgl_egress``
-  and ``kgl_blockbuild`` only. ``kgl_lane``, ``kgl_ctrl`` and ``kgl_coinc``
+- ``make pnr`` has passed on ``kgl_merge``, ``kgl_admit``, ``kgl_egress``,
+  ``kgl_blockbuild`` and ``kgl_ctrl`` only. ``kgl_lane`` and ``kgl_coinc``
   have not been laid out, and ``kgl_egress`` ran before the row cut around
-  macros.
+  macros. At about 18 GB for the detailed routing of a unit this size, only
+  one of them can run at a time here.
 - ``make gate-test`` passed on commit f86719d (580 s). It covers one test on one seed at one build,
   and only the synthesized netlist. No routed netlist of
   ``kgl_top`` exists, because the chip is laid out unit by unit.
 - The reset check from X has run on the routed ``kgl_merge``,
-  ``kgl_egress``, ``kgl_blockbuild`` and ``kgl_admit`` only. The other units have been checked on their
+  ``kgl_egress``, ``kgl_blockbuild``, ``kgl_admit`` and ``kgl_ctrl`` only. The other units have been checked on their
   synthesized netlists.
 - Synthesis is timed at the slow corner only. The fast corner and hold are
   checked only in the layout runs.
