@@ -47,6 +47,11 @@ if (1) begin : kgl_top_accuracy
     join_none
   endtask
 
+  // The seeds of one test run side by side in one folder, so each keeps files of its own
+  function automatic string file_name(input string kind);
+    return $sformatf("accuracy_seed%0d.%s", seed, kind);
+  endfunction
+
   // Register values of the measured block for the chain, by name
   task automatic write_config(input string path);
     string names[6] = '{"BLK_CTRL", "WINDOWS", "CFT", "HOLDOFF", "BASELINE", "ARRIVAL_THRESH"};
@@ -74,8 +79,8 @@ if (1) begin : kgl_top_accuracy
   function automatic void measure(input longint clear);
     string arguments;
     int status;
-    arguments = $sformatf("accuracy.codes accuracy.hits --config accuracy.config --clear %0d --offset %0d",
-                          clear, first_count);
+    arguments = $sformatf("%s %s --config %s --clear %0d --offset %0d", file_name("codes"),
+                          file_name("hits"), file_name("config"), clear, first_count);
     status = $system({"python3 ", script, " --exact ", arguments});
     if (status != 0) begin
       u_bench.error($sformatf("hits not bit-exact to the fixed-point chain (status %0d)", status));
@@ -99,8 +104,8 @@ if (1) begin : kgl_top_accuracy
     u_bench.wait_release();
 
     // The measured block alone, from before its enable, so the codes hold its clear
-    codes_file = $fopen("accuracy.codes", "w");
-    hit_record_file = $fopen("accuracy.hits", "w");
+    codes_file = $fopen(file_name("codes"), "w");
+    hit_record_file = $fopen(file_name("hits"), "w");
     $fdisplay(codes_file, "# tb_kgl_top preset=iso_sweep seed=%0d blocks=1 width=%0d", seed,
               SAMPLE_WIDTH);
     $fdisplay(codes_file, "# pedestal %0d %0d %0d %0d",
@@ -125,7 +130,7 @@ if (1) begin : kgl_top_accuracy
     $fclose(codes_file);
     $fclose(hit_record_file);
     hit_record_file = 0;
-    write_config("accuracy.config");
+    write_config(file_name("config"));
     u_bench.reconcile_singles(1 << MEASURED);
     u_bench.check_identity(1'b0);
 
