@@ -9,7 +9,10 @@ Each row gives the failing case, its severity, the fix now in
 cover entry marked *planned* names a test that does not exist yet, and one
 marked *failing* names a test that exists but does not pass yet, so in both
 cases the fix is not yet shown to work. Rows R7 to R15 came from the tests
-themselves.
+themselves. A case of ``tb_kgl_lane`` runs in the directed lane test
+``kgl_lane``, and a case or segment of ``tb_kgl_merge`` or ``tb_kgl_coinc``
+in the unit test ``kgl_merge`` or ``kgl_coinc``. Every other test is named
+as ``make test`` runs it.
 
 .. list-table::
    :header-rows: 1
@@ -27,29 +30,34 @@ themselves.
      - high
      - One arrival detector per block, one outcome per arrival in a fixed
        order. Channel triggers only qualify channels.
-     - ``tb_kgl_lane`` case ``straddle`` (offsets -2 to +2, flag and reject),
-       and the arrival identity in ``kgl_lane_chk``
+     - ``tb_kgl_lane`` cases ``busy_end`` and ``busy_end_reject`` (offsets
+       -2 to +2 around ``a + Heff``, flag and reject), and the arrival
+       identity ``a_accounting`` with ``a_one_outcome`` in ``kgl_hitdet_chk``
    * - 2
      - With m1 = 32, L = 16, G = 12 and H = 24 a second pulse at 26 opens a
        hit before the first hit's pick at 28.
      - high
      - ``Heff = max(H, G + L + 1, m + d + 1)`` from the active settings.
-     - ``tb_kgl_lane`` case ``holdoff`` at the longest windows, single and
-       double MWD
+     - ``tb_kgl_lane`` cases ``holdoff_h_single``, ``holdoff_gap_single``
+       and ``holdoff_mwd_single`` (pairs one instant below and at Heff, set
+       by each of its three terms in turn), ``holdoff_h_double`` and
+       ``holdoff_gap_double``, and the assertion ``a_heff_formula`` in
+       ``kgl_hitdet_chk``
    * - 3
      - H = 240 plus the lane pipeline makes every single of the block late.
      - medium
      - Heff is at most 192 instants, and ``doc/design.rst`` gives the latency
        budget.
-     - ``tb_kgl_top_holdoff32`` (32 blocks, longest hold-off, no late drop);
-       the budget is in ``doc/design.rst``
+     - ``kgl_top_holdoff32`` (32 blocks, longest hold-off, no late drop) and
+       ``kgl_top_late`` (longest hold-off with the most negative offsets).
+       The budget is in ``doc/design.rst``
    * - 4
      - During a head refill the merge releases another block's later single
        first, or releases a head twice.
      - high
      - Head and prefetched second register per block, discard of results of
        popped blocks, hold while a non-empty block shows no head.
-     - ``tb_kgl_merge`` backlog case, the order assertion in
+     - ``tb_kgl_merge`` backlog cases, the order assertion ``a_order`` in
        ``kgl_merge_chk``, and ``make formal`` (order and release once at 4
        blocks, bounded at depth 14)
    * - 5
@@ -59,14 +67,15 @@ themselves.
      - A is always the delayed single, and the difference is
        ``t(B) - t(A) - 64*DELAY``.
      - ``tb_kgl_coinc`` delayed pairs with the original before and after the
-       copy, and the model self-test with hand-computed differences
+       copy (segment ``hand delayed``), and the model self-test
+       (``model-check``) with hand-computed differences
    * - 6
      - A locked snapshot waits while the ring wraps onto it, and a later
        snapshot joins samples from before and after a writer stop.
      - high
      - Replaced by R3: the ring never stops, and snapshots are copied into a
        packet buffer. A snapshot never spans a clear.
-     - ``tb_kgl_top_snapshot`` (every snapshot compared with the model per
+     - ``kgl_top_snapshot`` (every snapshot compared with the model per
        block, with link stalls)
    * - 7
      - A sync that loads the time base with singles in flight makes them look
@@ -74,7 +83,7 @@ themselves.
      - high
      - Sync only with the run bit clear and the chip idle, otherwise counted
        and ignored.
-     - ``tb_kgl_top_time`` (syncs during a run, with singles in flight, and
+     - ``kgl_top_time`` (syncs during a run, with singles in flight, and
        idle)
    * - 8
      - A missed sample or a window change leaves the running sums wrong for
@@ -88,29 +97,29 @@ themselves.
      - high
      - Coincidence settings and coarse offsets are run-static and refused
        with ``pslverr`` during a run.
-     - ``tb_kgl_top_static`` (its refused writes leave the output identical)
+     - ``kgl_top_static`` (its refused writes leave the output identical)
    * - 10
      - A coarse offset change at a commit puts a block's new singles behind
        its old ones in the buffer.
      - medium
      - Covered by the run-static rule of 9.
-     - ``tb_kgl_top_static`` includes a coarse offset
+     - ``kgl_top_static`` includes a coarse offset
    * - 11
      - Singles-list and snapshot drops were counted in the accounting sum as
        well as the singles themselves.
      - medium
      - Accepted means written into the buffer. Output drops are reconciled
        separately.
-     - ``tb_kgl_top_target2`` (identity per block, throttled link)
+     - ``kgl_top_target2`` (identity per block, throttled link)
    * - 12
      - A 4-block layout is well over 40,000 cells.
      - low
      - ``make pnr`` runs unit by unit from a 4-block configuration and
        ``make synth`` times the full chip.
-     - ``make synth-unit`` for every unit and ``make synth`` of the full
-       chip; ``make pnr`` of ``kgl_merge``, ``kgl_admit``, ``kgl_egress``
-       and ``kgl_blockbuild``, while ``kgl_lane``, ``kgl_ctrl`` and
-       ``kgl_coinc`` are not laid out yet
+     - ``make synth-unit`` for every unit, ``make synth`` of the full chip
+       and ``make pnr`` of ``kgl_merge``, ``kgl_admit``, ``kgl_egress``,
+       ``kgl_blockbuild`` and ``kgl_ctrl``. ``kgl_lane`` and ``kgl_coinc``
+       are not laid out yet
    * - R1
      - A pulse late in busy (38 of H = 40, m = 32, d = 4) does not extend
        busy, and the next pulse at 44 opens a hit whose pick still contains
@@ -119,16 +128,17 @@ themselves.
      - A protection interval of ``m + d`` instants restarts at every arrival.
        An arrival inside it is a pile-up arrival, and it blocks baseline
        windows.
-     - ``tb_kgl_lane`` case ``protection`` (pulses at 0, 38 and 44, flag and
-       reject)
+     - ``tb_kgl_lane`` cases ``protection`` and ``protection_reject``
+       (pulses at 0, 38 and 44, flag and reject)
    * - R2
      - The delayed window took copy-of-i with original-of-j and
        copy-of-j with original-of-i, so it counted randoms twice.
      - high
      - Delayed pairs are reported only when the block of the copy is below
        the block of the original.
-     - ``tb_kgl_coinc`` delayed cases and the model self-test (wrong block
-       order not reported)
+     - ``tb_kgl_coinc`` segment ``hand delayed`` and the model self-test
+       (``model-check``), in which a pair in the wrong block order is not
+       reported
    * - R3
      - A ring that stops for a locked snapshot holds about one snapshot, so
        the snapshot weights have almost no effect.
@@ -142,13 +152,13 @@ themselves.
      - medium
      - An accepted sync restarts the phase as well as loading the count, and
        sync must be in a fixed relation with the channel-0 tags.
-     - ``tb_kgl_top_time`` (skewed lanes and syncs)
+     - ``kgl_top_time`` (skewed lanes and syncs)
    * - R5
      - A run-static write just after the run bit clears changes D or an
        offset while singles are still in flight.
      - high
      - Run-static writes need the run bit clear and the chip idle.
-     - ``tb_kgl_top_static`` (its refused writes leave the output identical)
+     - ``kgl_top_static`` (its refused writes leave the output identical)
    * - R6
      - A hit with no qualified channel, or no crossing on its timing channel,
        had neither a time nor a counter.
@@ -168,7 +178,7 @@ themselves.
        of an earlier response.
      - ``tb_kgl_lane`` cases ``pairs_m_single`` and ``pairs_m_double``
        (offsets m - 4 to m + 4, ratios 1:1, 4:1 and 1:4) and
-       ``tb_kgl_top_target2``
+       ``kgl_top_target2``
    * - R8
      - The double-MWD response is bipolar, and its recovery from the negative
        lobe is a rising edge of ``F`` that counted as a second arrival, so
@@ -189,8 +199,8 @@ themselves.
      - The deciding channel 3 comes in cycle ``S + 3 + p``, where ``p`` is
        the phase of the lane's tag-0 cycles, before the first sync as after
        it.
-     - ``tb_kgl_top_commit_phase`` (every phase without a sync, and a
-       skewed lane after one) and ``tb_kgl_top_overload_unsynced``
+     - ``kgl_top_commit_phase`` (every phase without a sync, and a
+       skewed lane after one) and ``kgl_top_overload_unsynced``
    * - R10
      - With the delay line full and a copy falling due within a sample of a
        new single, the chip dropped one more single than the model, because
@@ -200,8 +210,9 @@ themselves.
      - A single is copied as its original leaves the two-way merge, when the
        line holds exactly the copies at or after its time, and is dropped
        only when 256 are held.
-     - ``tb_kgl_top_coinc_loss`` (copies one LSB before, at and after a new
-       single, seeds 1 and 2), the delay-line case of ``tb_kgl_coinc``, and
+     - ``kgl_top_coinc_loss`` (copies one LSB before, at and after a new
+       single, seeds 1 and 2), segment ``delay line full`` of
+       ``tb_kgl_coinc``, and
        the line model in ``kgl_coinc_chk``
    * - R11
      - A lane that locked again inside a drain by the time base counted the
@@ -214,9 +225,9 @@ themselves.
        instants, each by its own run bit. The instant cut by the apply has
        no outcome and no dead time, and the cleared lane waits for its next
        tag 0 without a tag error.
-     - ``tb_kgl_lane_relock_run``, ``tb_kgl_lane_relock_apply``,
-       ``tb_kgl_lane_relock_start``, ``tb_kgl_lane_edges`` and
-       ``tb_kgl_top_relock_drain`` (seeds 1 and 2)
+     - ``kgl_lane_relock_run``, ``kgl_lane_relock_apply``,
+       ``kgl_lane_relock_start``, ``kgl_lane_edges`` and
+       ``kgl_top_relock_drain`` (seeds 1 and 2)
    * - R12
      - A second commit written inside a drain by instants lost up to four
        late drain instants of dead time when the lock was lost in that
@@ -225,9 +236,9 @@ themselves.
      - low
      - Every drain instant counts once, and the pending commit is taken at
        the first start in or after the apply cycle.
-     - ``tb_kgl_lane_second_commit`` and ``tb_kgl_top_relock_drain``; the
+     - ``kgl_lane_second_commit`` and ``kgl_top_relock_drain``; the
        reconfiguration with singles in flight meets other blocks' traffic
-       at an instant drawn from the seed in ``tb_kgl_top_reconfig`` (seeds
+       at an instant drawn from the seed in ``kgl_top_reconfig`` (seeds
        1 and 2)
    * - R13
      - A locked lane lost its lock after a commit reached it, and a sync
@@ -238,7 +249,7 @@ themselves.
      - low
      - The lane counts the steps of those cycles as they enter and leave
        its step line, whatever syncs fall among them.
-     - ``tb_kgl_lane_sync_drain`` (syncs in every phase from before the
+     - ``kgl_lane_sync_drain`` (syncs in every phase from before the
        loss to after the drain began) and the assertion ``a_marker_ticks``
        in ``kgl_hitdet_chk``
    * - R14
@@ -249,7 +260,7 @@ themselves.
      - low
      - Ingress keeps the overrange count of the instant in progress and
        passes it on only when channel 3 completes the instant.
-     - ``tb_kgl_lane_overrange`` (codes in completed, abandoned and dropped
+     - ``kgl_lane_overrange`` (codes in completed, abandoned and dropped
        instants, unlocked and disabled) and the assertion
        ``a_overrange_per_instant`` in ``kgl_lane_chk``
    * - R15
@@ -264,8 +275,8 @@ themselves.
        clear acts before the lock check of the sample it meets, so a valid
        tag 0 locks the lane and starts the settle and any other sample waits
        without a tag error, after either kind of drain.
-     - ``tb_kgl_lane_relock_lost``, ``tb_kgl_lane_drain_lock``,
-       ``tb_kgl_lane_clear_sample`` and ``tb_kgl_lane_clear_tag_error``
+     - ``kgl_lane_relock_lost``, ``kgl_lane_drain_lock``,
+       ``kgl_lane_clear_sample`` and ``kgl_lane_clear_tag_error``
 
 Points that held when worked through: the history RAM slot schedule, the
 block builder's skid buffers, the link budget, two beats per single, and the
