@@ -197,9 +197,9 @@ MWD's, and the steps are one operation each:
    * - 12 to 17
      - the arrival flag follows channel 3 to the block stage
 
-The widths follow from |x| < 2^(SW+2): D needs SW + 5 bits, A needs SW + 8,
-and the compare is made one bit wider than both A and the 20-bit threshold,
-which is zero-extended. At 16-bit samples A is 24 bits. The previous A is
+The widths follow from ``|x| < 2^(SW+2)``, so D needs SW + 5 bits, A needs
+SW + 8, and the compare is made one bit wider than both A and the 20-bit
+threshold, which is zero-extended. At 16-bit samples A is 24 bits. The previous A is
 compared in the same stage, and on the first instant after a clear it reads as
 0, so that instant is an arrival only when the threshold is above 0.
 

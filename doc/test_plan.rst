@@ -140,7 +140,7 @@ Tests
      - Review cases
    * - ``kgl_top_reset``
      - 16, 14, 128
-     - Register reads in the first cycle after reset with overrange codes on
+     - A register read in the first cycle after reset with overrange codes on
        every lane, reset values of every register (ID and BUILD included),
        every ``pslverr`` case, a write pending over the end of reset, tables
        kept over reset, reset in mid-traffic under random backpressure, then
@@ -195,7 +195,7 @@ Tests
        ``BLK_STATUS``, ``DRAIN_LOSS``, ``PILEUP`` and ``DEAD_TIME``, each
        compared with the model. A second pulse after each apply checks the
        new baseline.
-     -
+     - R9
    * - ``kgl_top_commit_frame``
      - 16, 14, 128
      - Commits that start at frame boundaries (every 320 instants) to
@@ -246,7 +246,7 @@ Tests
        block's dead time, tag errors, drain losses, status and ``COMMIT``
        against the model, then the stream, the counters and the identity of
        the other blocks.
-     -
+     - R11, R12
    * - ``kgl_top_relock_apply_cycle``
      - 16, 14, 128
      - Block 2, driven by the test with its pedestals, takes commits with
@@ -268,14 +268,16 @@ Tests
        in the cycle it samples. The model must settle with B = 4 after a write
        that completes by A - 1 and with B = 2 after a later one, and the
        block's dead time, tag errors, drain losses, status, ``COMMIT`` and
-       ``BASELINE`` must equal the model once it is idle again, then every
-       counter at the end.
+       ``BASELINE`` must equal the model once it is idle again. At the end
+       every counter must equal the model's and the identity must hold with
+       pile-up as the only loss.
      -
    * - ``kgl_top_pairs``
      - 16, 14, 128
-     - Back-to-back pairs between random blocks under all pairs, kill all (with
-       an energy floor) and highest energy (with one pair of blocks excluded by
-       the pair map), prompt and delayed, frame marks every 3000 instants.
+     - Back-to-back pairs between random blocks under all pairs, kill all
+       (with an energy window inside the pulse range) and highest energy (with
+       one pair of blocks excluded by the pair map), prompt and delayed, frame
+       marks every 3000 instants.
      - 4, 5, R2
    * - ``kgl_top_time``
      - 16, 14, 128
@@ -283,7 +285,7 @@ Tests
        equal times from blocks 2 and 9 paired across the wrap, a sync during
        the run and one after the run with singles in flight (both ignored), and
        a sync once idle again.
-     - 7
+     - 7, R4
    * - ``kgl_top_static``
      - 16, 14, 128
      - Two runs after two resets with skewed lanes. The second writes every
@@ -298,7 +300,7 @@ Tests
        link with the singles-list reconciliation. Each phase prints its
        aggregate and per-block rates, accepted singles, pile-up, other losses
        and unaccounted pulses next to the required values.
-     - 1, 11, R1, R6
+     - 1, 11, R1, R6, R7
    * - ``kgl_top_backlog``
      - 16, 14, 128
      - Pairs with the longest delay (1,024 samples) while the link stalls for
@@ -326,7 +328,7 @@ Tests
        three is missing in a phase. ``DELAY_LINE_DROPS`` and every delayed
        record must equal the model, and ``WINDOW_OVERFLOWS`` must stay at the
        model's 0.
-     - 5
+     - 5, R10
    * - ``kgl_top_long_stall``
      - 16, 14, 128
      - Pairs one delay (1,024 samples) apart on random blocks, with the
@@ -390,7 +392,7 @@ Tests
        second pulse inside the CFT delay (d = 8). Then target 3 with two
        weight sets and a third set of mixed snapshot lengths, where no single
        may be lost behind the snapshot traffic.
-     -
+     - 6, R3
    * - ``kgl_top_isolation``
      - 16, 14, 128
      - Target 4: block 6 flooded at 20 M pulses/s against a run with block
@@ -419,16 +421,19 @@ Tests
        during the traffic, with pairs placed one instant apart around it, and
        the run must report a prompt and a delayed record whose two times lie on
        both sides of the wrap.
-     -
+     - R12
    * - ``kgl_top_counters``
      - 16, 14, 128
-     - Overrange samples, stuck channels, hits whose energy sum is 0 or
-       less, hits on disabled crystals, snapshot drops and tag errors, each
-       produced on purpose on several blocks with different counts, and
-       traffic on four disabled blocks that must count nothing. Every
-       per-block counter is read over APB once mid-run and at the end and
-       compared with the model (``SNAPSHOT_DROP`` and ``SINGLES_LIST_DROP``
-       by the sums the specification defines).
+     - Overrange samples on every enabled block, stuck channels on four blocks
+       (with different counts on three), hits whose energy sum is 0 or less
+       (double MWD without its second decay, with its own gap and length on two
+       blocks), hits on disabled crystals, snapshot drops and a tag error, each
+       produced on purpose, and traffic on four disabled blocks that must count
+       nothing. In the second of two phases a commit is in flight on three
+       blocks, one of them with a new stuck limit. Every per-block counter is
+       read over APB while the run bit is still set after the first phase and
+       at the end, and compared with the model (``SNAPSHOT_DROP`` and
+       ``SINGLES_LIST_DROP`` by the sums the specification defines).
      -
    * - ``kgl_top_overload``
      - 16, 14, 128
@@ -453,7 +458,7 @@ Tests
      - 16, 14, 128
      - ``kgl_top_overload`` without its sync (``+unsynced``), so the commit
        of the changed block meets its lane in the phase that reset left.
-     -
+     - R9
    * - ``kgl_top_late``
      - 32, 16, 512
      - The longest hold-off with the coarse offset of every block at -8
@@ -518,7 +523,8 @@ The build column gives ``NUM_BLOCKS``, ``SAMPLE_WIDTH`` and ``MERGE_DEPTH``.
 Every value the requirements name for the three parameters is built by at
 least one test in ``make test``: 4, 16 and 32 blocks, 12, 14 and 16-bit
 samples, and merge depths of 64, 128 and 512.
-Review cases 2, 6 and R3 have no top-level test yet.
+Review cases 2, R8 and R13 to R15 are covered by the lane tests and case 12
+by the synthesis and layout runs, so no top-level test names them.
 
 Features at the top level
 -------------------------
@@ -613,8 +619,9 @@ and the lines below also name the parts of features that no test runs.
        ``kgl_top_window_overflow``
    * - deficit round robin across the classes by their quanta
      - ``kgl_top_list_shares`` (singles list against snapshots)
-   * - per-block weights, snapshots
-     - ``kgl_top_snapshot`` (target 3)
+   * - waveform snapshots per hit and their per-block weights
+     - ``kgl_top_snapshot`` (every snapshot against the model, then target 3),
+       ``kgl_top_counters`` (snapshot drops)
    * - per-block weights, singles list
      - ``kgl_top_list_shares`` (weights 0, 1 and 2). A block queue holds 8
        singles, the quantum of weight 2, so a larger weight raises a
@@ -638,7 +645,9 @@ and the lines below also name the parts of features that no test runs.
        (read in the run as well)
    * - 4 to 32 blocks, 12 to 16 bits, merge depth 64 to 512
      - ``kgl_top_sweep_small`` (4, 12, 64), ``kgl_top_holdoff32`` and
-       ``kgl_top_late`` (32, 16, 512), ``kgl_top_reconfig`` (32, 12, 64)
+       ``kgl_top_late`` (32, 16, 512), ``kgl_top_reconfig`` (32, 12, 64),
+       every other test (16, 14, 128). No test builds a merge depth of 256
+       or 13- or 15-bit samples.
    * - target 1, timing and energy accuracy
      - ``kgl_top_accuracy``, ``kgl_top_chain`` (sweep bit for bit against the
        model)
@@ -1229,13 +1238,14 @@ coverage run hit the property.
 Measured coverage
 ^^^^^^^^^^^^^^^^^
 
-Every one of the 29 tests of ``make test`` (8 unit, 8 lane and 13 top-level)
-was built with coverage and run once on seed 1, with the commands that
-``make coverage`` uses, and every run passed. The RTL of three files
-(``kgl_hitdet``, ``kgl_lane`` and ``kgl_ctrl_time``) changed between those
-builds, so for each of them only the builds of its most common version were
-counted. Counting every build instead gives 99.4% of lines and 98.6% of
-branches.
+The figures below come from an earlier measurement, when ``make test`` held 29
+tests (8 unit, 8 lane and 13 top-level). Every one of them was built with
+coverage and run once on seed 1, with the commands that ``make coverage``
+uses, and every run passed. The README gives the figures of the latest
+``make coverage``. The RTL of three files (``kgl_hitdet``, ``kgl_lane`` and
+``kgl_ctrl_time``) changed between those builds, so for each of them only the
+builds of its most common version were counted. Counting every build instead
+gives 99.4% of lines and 98.6% of branches.
 
 .. list-table::
    :header-rows: 1
@@ -1448,8 +1458,8 @@ time.
 Results
 -------
 
-The nine tests above were run on seeds 1 and 2 in one build of the working
-tree, at the length that ``make test`` runs them:
+The nine tests in the table below were run on seeds 1 and 2 in one build of
+the working tree, at the length that ``make test`` runs them:
 
 .. list-table::
    :header-rows: 1
