@@ -226,9 +226,10 @@ above ``STUCK_LIMIT``. Each entry into the stuck state counts one in
 Moving-window deconvolution
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The first stage follows the calorimeter reference (PANDA EMC feature
-extraction, the moving-window deconvolution) with window ``m1`` and the
-per-channel fraction ``INV_TAU1_c`` (unsigned, 1/tau in units of 2^-16)::
+The first stage is the moving-window deconvolution of *Signal analysis for
+the PANDA EMC*, section 5.3 (The feature-extraction algorithm), with window
+``m1`` and the per-channel fraction ``INV_TAU1_c`` (unsigned, 1/tau in units
+of 2^-16)::
 
    S1[n]  = x[n-1] + x[n-2] + ... + x[n-m1]          (running sum, exact)
    y1[n]  = sat_HW( x[n] - x[n-m1] + ((S1[n] * INV_TAU1_c + 2^15) >>> 16) )

@@ -21,32 +21,34 @@ software reaches the registers over APB4.
 
 ## Features
 
-- 16 blocks by default, 4 to 32 by parameter, 12- to 16-bit samples and a
-  shared singles buffer of 64 to 512 entries.
-- Ports: one sample lane per block that carries its four channels with a
-  TDM channel tag, a scanner sync that loads the 48-bit sample-count time
-  base, APB4 registers and a 64-bit AXI4-Stream output.
-- Per channel: pedestal, gain, overrange and stuck-channel detection, single or
-  double moving-window deconvolution with a per-channel decay constant,
-  trapezoid with a protection gap, baseline over hit-free windows, bipolar
-  constant-fraction timing with a zero-crossing search interpolated to 1/64
-  sample, walk correction.
-- Per block: one arrival detector on the deconvolved step of the four
-  channels, with a fixed outcome per arrival (hit, pile-up or drain loss),
-  energy pick, pile-up flag or reject, energy sum and Anger position with a
-  pipelined reciprocal, 64 x 64 position table, per-crystal gain, time offset
-  and enable for 256 crystals.
-- Token-bucket admission, a shared singles buffer with reserved entries per
-  block and a shared pool, and a 16-way timestamp merge whose watermark
-  drops and counts a single later than 256 samples.
+- One default build of 16 blocks and 14-bit samples. By parameter the chip
+  takes 4 to 32 blocks, 12- to 16-bit samples and a shared singles buffer
+  (merge depth) of 64 to 512 entries, a power of two.
+- Ports: one sample lane per block that carries its four channels with a TDM
+  channel tag, a scanner sync that loads the 48-bit sample-count time base,
+  32-bit APB4 registers and a 64-bit AXI4-Stream output.
+- Per channel: pedestal, gain, overrange and stuck-channel detection,
+  moving-window deconvolution (running sum and fixed-point 1/tau multiply)
+  with a per-channel decay constant, trapezoid with a protection gap,
+  baseline over hit-free windows, bipolar constant-fraction timing with a
+  zero-crossing search interpolated to 1/64 sample, walk correction table.
+- Per block: single or double moving-window deconvolution, one arrival
+  detector on the deconvolved step of the four channels, with a fixed
+  outcome per arrival (hit, pile-up or drain loss), energy pick, pile-up
+  flag or reject, energy sum and Anger position with a pipelined reciprocal,
+  64 x 64 position table, per-crystal gain, time offset and enable for 256
+  crystals.
+- Token-bucket admission per block, a shared singles buffer with reserved
+  entries per block and a shared pool, and a 16-way timestamp merge whose
+  watermark drops and counts a single later than 256 samples.
 - Prompt and delayed coincidence windows with a delay of up to 1,024
   samples, a block-pair map, an energy window and three multiple-coincidence
   policies (all pairs, kill all, highest energy). Every record carries the
   time difference of its pair.
-- Deficit round robin across prompt, delayed, singles-list and snapshot
-  classes, with per-block weights inside the last two, in which coincidences
-  are never displaced by the lower classes. Snapshots of the raw waveform per
-  hit, and frame marks that carry per-block counters.
+- Weighted deficit round robin across prompt, delayed, singles-list and
+  snapshot classes, with per-block weights inside the last two, in which
+  coincidences are never displaced by the lower classes. Snapshots of the
+  raw waveform per hit, and frame marks that carry per-block counters.
 - Shadow settings applied per block at a frame boundary after that block
   drains, per-block loss, pile-up and dead-time counters, and a counter for
   every lost event.
@@ -59,10 +61,14 @@ software reaches the registers over APB4.
   in flight and long link backpressure while the delayed window fills are
   handled with every lost single counted and no record dropped or sent
   twice.
-- The four targets of the requirements: CFT time error within 1/32 sample RMS
-  and energy within 0.5%, 8 M singles/s with pile-up rejection the only loss,
-  snapshot shares within 5% of the weights, and a block flooded at 20 M
-  triggers/s that leaves the others bit-identical (see Measured results).
+- The merged stream never goes back in time, every admitted single is
+  delivered or counted and never duplicated, and every qualifying pair is
+  reported exactly once under the chosen policy.
+- The four targets of the requirements: CFT time error within 1/32 sample
+  RMS and energy within 0.5%, 8 M singles/s with pile-up rejection the only
+  loss, snapshot shares within 5% of the weights, and a block flooded at
+  20 M triggers/s that leaves the others bit-identical (see Measured
+  results).
 
 The ports, registers, formats and rules are specified in `doc/interface.rst`,
 the microarchitecture in `doc/design.rst`, the design review in
@@ -91,7 +97,7 @@ SciPy. The Yosys elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOM
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every unit and on `kgl_top` in the default build and four corners of the parameter sweep, and `verible-verilog-format --verify` on every file of `rtl/` |
-| `make test` | wrapper, merge and coincidence unit tests, the lane tests, the top-level tests on two seeds, the C model and generator self-tests, and the target 1 measurement |
+| `make test` | wrapper, merge and coincidence unit tests, the lane tests, the top-level tests on seeds 1 and 2 (the snapshot and isolation tests on seed 1), the C model and generator self-tests, and the target 1 measurement |
 | `make elab` | Yosys elaboration of every unit and of `kgl_top` with latch, loop and driver checks |
 | `make target1` | target 1 on the lane against the NumPy/SciPy model |
 | `make targets` | target 2 at full length (10,000 singles, two seeds, 10 Gb/s and throttled link) |
@@ -204,18 +210,19 @@ built yet.
   of both were started and stopped before detailed routing: the lane because
   its RTL changed while it ran, and `kgl_coinc` to keep memory for
   `kgl_ctrl`, whose detailed routing alone took 17.3 GB, so two such layouts
-  cannot share this 23 GB machine. The
-  `kgl_merge` layout ran without the 20 ps hold margin that `syn/config.mk`
-  now sets, and the `kgl_egress` layout with rows cut 2 um around its macros
-  rather than the 3 um that `syn/config.mk` now sets (see `doc/timing.rst`).
+  cannot run side by side in 23 GB of memory. The `kgl_merge` layout ran
+  without the 20 ps hold margin that `syn/config.mk` now sets, and the
+  `kgl_egress` layout with rows cut 2 um around its macros rather than the
+  3 um that `syn/config.mk` now sets (see `doc/timing.rst`).
 - `make gate-test` runs one top-level test (the chain test at 4 blocks, one
   seed) on the synthesized `kgl_top` only. The netlist is flattened into
-  gates from the cells' Liberty functions, with no timing, and the checkers that bind into the units, the block builder's model
-  comparison among them, are left out (see `doc/timing.rst`). The
-  reset-from-X check has run on the routed `kgl_merge`, `kgl_egress`,
-  `kgl_blockbuild`, `kgl_admit` and `kgl_ctrl` only, and on the synthesized netlists of
-  the other units (commit 6ec8af6, before the lane and buffer changes) and
-  of `kgl_top` (commit f86719d).
+  gates from the cells' Liberty functions, with no timing, and the checkers
+  that bind into the units, the block builder's model comparison among
+  them, are left out (see `doc/timing.rst`). The reset-from-X check has run
+  on the routed `kgl_merge`, `kgl_egress`, `kgl_blockbuild`, `kgl_admit` and
+  `kgl_ctrl` only, and on the synthesized netlists of the other units
+  (commit 6ec8af6, before the lane and buffer changes) and of `kgl_top`
+  (commit f86719d).
 - Eight coverage exclusions stand for branches that end in `return`, which
   Verilator 5.052 never counts (`dv/tests/cases/verilator_return_coverage.sv`).
 - `kgl_top_reconfig` commits while block 5's singles wait in the buffer,
@@ -229,6 +236,7 @@ built yet.
 - A singles-list queue holds 8 singles, which is the quantum of weight 2. A
   backlogged block with a singles-list weight above 2 therefore gains over
   weight 2 only what arrives during its own visit, so its share falls short
-  of its weight. In a run of `kgl_top_list_shares` with weights 1 to 4 and
-  every queue backlogged, the blocks delivered singles in the ratio
-  1 : 1.96 : 2.08 : 2.12, so the test checks weights 0 to 2 only.
+  of its weight. In a run with weights 1 to 4 and every queue backlogged,
+  the blocks delivered singles in the ratio 1 : 1.96 : 2.08 : 2.12, so
+  `kgl_top_list_shares` checks weights 0 to 2 only (block 0 written as 0,
+  which counts as 1, and the other blocks at 1 and 2).
