@@ -1152,6 +1152,13 @@ coverage run hit the property.
    * - ``kgl_top_cov.c_delayed_queue_full_long_stall``
      - delayed queue full after 4,096 cycles of link stall
      - ``kgl_top_long_stall``
+   * - ``kgl_coinc_cov.c_delay_full_oldest_before``,
+       ``c_delay_full_oldest_equal`` and ``c_delay_full_oldest_after``
+     - an original leaving the two-way merge into a full delay line whose
+       oldest copy is one LSB before, at or one LSB after it (for one LSB
+       before, the copy that left the full line just ahead of it)
+     - hit in the coverage run that the README gives, tests not recorded
+       (``kgl_top_coinc_loss`` places these cases)
    * - ``kgl_top_cov.c_merge_held_long_stall``
      - merge held by the coincidence unit after 4,096 cycles of link stall
      - ``kgl_top_backlog``
