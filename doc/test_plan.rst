@@ -162,11 +162,12 @@ Tests
      - 16, 14, 128
      - Reset under random backpressure at a moment when a packet has had at
        least one beat taken, ``tvalid`` is high and ``tready`` is low. The
-       sink then stays stalled. A ``TIME_LO`` read (which must return 0), a
-       ``STATUS`` read (idle, nothing pending) and a write start in the first
-       cycle after reset, with overrange codes on every lane in that cycle.
-       ``tvalid`` must stay low for 3,000 cycles, every register must read
-       its reset value, and a full run afterwards must meet the identity.
+       sink then stays stalled. A ``TIME_LO`` read (which must return 0)
+       starts in the first cycle after reset, with overrange codes on every
+       lane in that cycle, and a ``STATUS`` read (idle, nothing pending) and
+       a write follow back to back. ``tvalid`` must stay low for 3,000
+       cycles, every register must read its reset value, and a full run
+       afterwards must meet the identity.
      -
    * - ``kgl_top_relock``
      - 16, 14, 128
