@@ -61,9 +61,9 @@ software reaches the registers over APB4.
   in flight and long link backpressure while the delayed window fills are
   handled with every lost single counted and no record dropped or sent
   twice.
-- The merged stream never goes back in time, every admitted single is
-  delivered or counted and never duplicated, and every qualifying pair is
-  reported exactly once under the chosen policy.
+- Between two accepted syncs the merged stream never goes back in time.
+  Every admitted single is delivered or counted and never duplicated, and
+  every qualifying pair is reported exactly once under the chosen policy.
 - The four targets of the requirements: CFT time error within 1/32 sample
   RMS and energy within 0.5%, 8 M singles/s with pile-up rejection the only
   loss, snapshot shares within 5% of the weights, and a block flooded at
