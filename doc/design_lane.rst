@@ -430,6 +430,17 @@ channel 0 is on ``lane_sample``.
      - 19 cycles after the apply step, or never when the sample of that
        cycle is a valid tag 0
 
+Instant k of the changes decided ahead (to busy, out of busy and settle to
+idle) can still be abandoned after the decision, and its state must then never
+be shown. At the block step of k - 1 the samples of k are at stages 14 to 17,
+and at the baseline update that ends settle its last two samples are at stages
+16 and 17. A marker among them holds the state shown before the change
+(``display_hold_q``) until the marker reaches the block stage, and from the
+next cycle the state shows what the loss gives, 19 cycles after the sample
+that broke the lock. A marker that meets the baseline update at the block
+stage wins over it. For example, with a hit opened at a and a wrong tag in
+slot 2 of a + 1, the state stays idle and shows unlocked from t0(a + 1) + 21.
+
 ``lane_ctrl_baseline_valid`` is the shaper's flag, set by a baseline update
 and cleared at the first instant after a clear, masked by ``baseline_stale_q``
 from the cycle after ``lane_ctrl_apply``. We need the mask because a block

@@ -1136,6 +1136,16 @@ Block ``b`` has its registers at ``0x1000 + 0x100*b``.
      - 2:0 state (0 disabled, 1 idle, 2 busy, 3 drain, 4 settle, 5 unlocked),
        7:4 stuck channels, 8 commit pending, 9 baseline valid
 
+The state field of ``BLK_STATUS`` shows the state of the block's instants. An
+instant that a tag error abandons, or that a clear cuts, has no state of its
+own and is never shown. The field then goes from the state of the last
+instant that completed straight to the state that the loss or the clear gives.
+For example, an arrival at ``a`` opens a hit, and a tag error in instant
+``a + 1`` abandons the hit as a drain loss. The field goes from idle to
+unlocked and never shows busy. A hit lost inside instant ``a + Heff`` shows
+busy up to the loss, and a settle whose first idle instant is abandoned shows
+settle up to the loss.
+
 ``BLK_STATUS`` bit 9 is set by the first baseline update after a clear. Every
 clear resets it, which means every lock and every apply, including an apply
 that disables the block. A tag error alone leaves it as it is.

@@ -731,7 +731,9 @@ change, and the lane must show it in exactly that cycle. A lane that loses its
 lock in a drain by instants before the apply cycle shows drain up to the
 clear, and unlocked from 19 cycles after the sample that meets the clear,
 unless that sample locks the lane again. A lock lost in the apply cycle or later shows 19
-cycles after the sample that broke it, like any other.
+cycles after the sample that broke it, like any other. An instant that a tag
+error abandons adds no state to the trace, so a hit lost in a + 1 never shows
+busy and one lost in a + Heff shows busy up to the loss.
 
 .. list-table::
    :header-rows: 1
@@ -896,6 +898,15 @@ cycles after the sample that broke it, like any other.
        the model's ``OVERRANGE`` must equal that count, the lane's must
        equal the model's, and the model's flag of each hit with a code on
        channel 3 must be set exactly when the code lies from a to p.
+   * - ``kgl_lane_abandoned_display``
+     - 1
+     - A tag error (a wrong tag, or valid low) in each slot of an instant
+       whose state the block decided one instant ahead, at lane skews 0 to 3:
+       instant a + 1 of a hit opened by full-scale codes at a, instant
+       a + Heff of a hit with and without a commit taken while busy, and the
+       first idle instant after a settle. The state trace must show none of
+       these states, and the drain losses, tag errors and hit count are
+       checked against the specification.
 
 These directed cases cover the arrival rule, the hit flags and pile-up:
 

@@ -182,11 +182,17 @@ module kgl_hitdet_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       marker_ticks_q == TICK_SINCE_W'($countones(tick_history_q)));
 
-  // One block event per cycle, and the end of settle never meets a step
+  // One block event per cycle, and the end of settle never meets a step. A
+  // marker can meet it (a lock lost in slot 1 of the next instant), and then
+  // the marker wins, so the block never shows idle.
   a_step_or_marker :
   assert property (@(posedge clk) disable iff (!rst_n) !(step && marker));
   a_settle_end_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shaper_hitdet_base_update && state_q == BLOCK_SETTLE && baseline_phase_q |-> !step && !marker);
+      shaper_hitdet_base_update && state_q == BLOCK_SETTLE && baseline_phase_q |-> !step);
+  a_settle_end_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shaper_hitdet_base_update && state_q == BLOCK_SETTLE && baseline_phase_q && marker |=>
+      state_q != BLOCK_IDLE);
 
 endmodule

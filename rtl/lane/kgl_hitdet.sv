@@ -26,6 +26,7 @@ module kgl_hitdet
 
     // Instant tokens, arrivals and channel triggers
     input kgl_lane_token_t mwd_lane_token_s15,
+    input logic mwd_hitdet_marker_s14,
     input logic arrival_hitdet_arrival_s17,
     input logic shaper_lane_over_s16,
 
@@ -237,6 +238,14 @@ module kgl_hitdet
   logic drain_event_q;
   logic no_time_event_q;
   logic dead_event_q;
+
+  // Status display
+  logic marker_s15;
+  logic marker_s16;
+  logic marker_s17;
+  logic display_hold;
+  logic display_hold_q;
+  kgl_block_state_e display_state_q;
 
   // Instant gather: stuck and overrange of all four channels
   always_ff @(posedge clk) begin
@@ -823,8 +832,31 @@ module kgl_hitdet
   assign hitdet_ctrl_no_time = no_time_event_q;
   assign hitdet_ctrl_dead_time = dead_event_q;
 
+  // The step decides the state of the next instant, and the baseline update
+  // that of the instant after its own, before all of that instant is in. A
+  // marker among its samples abandons it, so we keep the old state on show
+  // until the marker reaches this stage.
+  assign marker_s15 = token_marker(mwd_lane_token_s15.kind);
+  assign marker_s16 = token_marker(block_s16.kind);
+  assign marker_s17 = token_marker(block_s17.kind);
+  assign display_hold = (step && ((state_now == BLOCK_IDLE) || (state_now == BLOCK_BUSY)) &&
+      (mwd_hitdet_marker_s14 || marker_s15 || marker_s16 || marker_s17)) ||
+      (shaper_hitdet_base_update && (state_q == BLOCK_SETTLE) && (marker_s16 || marker_s17));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      display_hold_q  <= 1'b0;
+      display_state_q <= BLOCK_DISABLED;
+    end else if (marker) begin
+      display_hold_q <= 1'b0;
+    end else if (display_hold) begin
+      display_hold_q  <= 1'b1;
+      display_state_q <= state_q;
+    end
+  end
+
   // Status and handshake
-  assign lane_ctrl_state = state_q;
+  assign lane_ctrl_state = display_hold_q ? display_state_q : state_q;
   assign lane_ctrl_idle = (state_q != BLOCK_BUSY) && (leave_q == '0) && !record_hitdet_busy;
   assign lane_ctrl_commit_ack = ack_q;
   assign lane_ctrl_apply = apply_q;

@@ -75,6 +75,7 @@ module kgl_lane
 
   // MWD
   kgl_lane_token_t mwd_lane_token_s15;
+  logic mwd_hitdet_marker_s14;
   logic signed [HW-1:0] mwd_lane_y_s15;
   logic [CHANNELS-1:0][HW-1:0] mwd_shaper_y_old_s16;
   logic [CHANNELS-1:0][HW-1:0] mwd_cft_y_delayed_s17;
@@ -196,6 +197,7 @@ module kgl_lane
       .ingress_mwd_token_s5   (ingress_mwd_token_s5),
       .ingress_mwd_x_s5       (ingress_mwd_x_s5),
       .mwd_lane_token_s15     (mwd_lane_token_s15),
+      .mwd_hitdet_marker_s14  (mwd_hitdet_marker_s14),
       .mwd_lane_y_s15         (mwd_lane_y_s15),
       .mwd_shaper_y_old_s16   (mwd_shaper_y_old_s16),
       .mwd_cft_y_delayed_s17  (mwd_cft_y_delayed_s17),
@@ -280,6 +282,7 @@ module kgl_lane
       .hitdet_ingress_clear      (hitdet_ingress_clear),
       .ingress_hitdet_locked     (ingress_hitdet_locked),
       .mwd_lane_token_s15        (mwd_lane_token_s15),
+      .mwd_hitdet_marker_s14     (mwd_hitdet_marker_s14),
       .arrival_hitdet_arrival_s17(arrival_hitdet_arrival_s17),
       .shaper_lane_over_s16      (shaper_lane_over_s16),
       .hitdet_shaper_step        (hitdet_shaper_step),

@@ -107,4 +107,8 @@ package kgl_lane_pkg;
     return span;
   endfunction
 
+  function automatic logic token_marker(input kgl_token_kind_e kind);
+    return (kind == TOKEN_ERROR) || (kind == TOKEN_UNLOCK) || (kind == TOKEN_DISABLE);
+  endfunction
+
 endpackage

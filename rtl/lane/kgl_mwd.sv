@@ -29,6 +29,7 @@ module kgl_mwd
 
     // Filter output and history words for the later stages
     output kgl_lane_token_t mwd_lane_token_s15,
+    output logic mwd_hitdet_marker_s14,
     output logic signed [HW-1:0] mwd_lane_y_s15,
     output logic [CHANNELS-1:0][HW-1:0] mwd_shaper_y_old_s16,
     output logic [CHANNELS-1:0][HW-1:0] mwd_cft_y_delayed_s17,
@@ -388,6 +389,7 @@ module kgl_mwd
   };
 
   assign mwd_lane_token_s15 = token_q[15];
+  assign mwd_hitdet_marker_s14 = token_marker(token_q[14].kind);
   assign mwd_lane_y_s15 = y_s15;
   assign mwd_shaper_y_old_s16 = scatter_q[READ_Y_OLD];
   assign mwd_cft_y_delayed_s17 = scatter_q[READ_Y_DELAYED];

@@ -21,6 +21,7 @@ module kgl_shaper_m06_miter
 
     // Token source and filter data
     input kgl_lane_token_t source_token,
+    input logic mwd_hitdet_marker_s14,
     input logic signed [HW-1:0] mwd_lane_y_s15,
     input logic [CHANNELS-1:0][HW-1:0] mwd_shaper_y_old_s16,
     input logic arrival_hitdet_arrival_s17,
@@ -130,6 +131,7 @@ module kgl_shaper_m06_miter
       .hitdet_ingress_clear      (hitdet_ingress_clear_unused),
       .ingress_hitdet_locked     (ingress_hitdet_locked),
       .mwd_lane_token_s15        (token_s15),
+      .mwd_hitdet_marker_s14     (mwd_hitdet_marker_s14),
       .arrival_hitdet_arrival_s17(arrival_hitdet_arrival_s17),
       .shaper_lane_over_s16      (shaper_lane_over_s16),
       .hitdet_shaper_step        (hitdet_shaper_step),

@@ -540,7 +540,6 @@ package kgl_lane_tb_pkg;
     int previous_model_state;
     bit model_enabled;
     bit model_locked;
-    bit model_taken;
     int model_expected_tag;
     int model_post_previous;
     int model_instant;
@@ -719,7 +718,6 @@ package kgl_lane_tb_pkg;
       previous_model_state = -1;
       model_enabled = 1'b0;
       model_locked = 1'b0;
-      model_taken = 1'b0;
       drain_clear_cycle = -1;
       timed_drain = 1'b0;
       clear_instant = -1;
@@ -948,7 +946,6 @@ package kgl_lane_tb_pkg;
         end
       end
       previous_model_state = state;
-      model_taken = kgl_dpi_commit_taken(model, LANE) != 0;
     endfunction
 
     // The model's lane lock, followed from the stimulus by the rules of the lane
@@ -956,7 +953,6 @@ package kgl_lane_tb_pkg;
     // the state of the next instant except where busy ends or a drain starts.
     function void follow_model_lock(int state);
       bit was_locked = model_locked;
-      bit leaving;
       bit in_drain;
       bit relock = 1'b0;
       if (model_locked) begin
@@ -993,18 +989,8 @@ package kgl_lane_tb_pkg;
         model_instant = 0;
       end
       if (was_locked && !model_locked) begin
-        // Busy ends by the step of the instant before a + Heff, so a hit lost
-        // inside a + Heff still shows idle from that instant, or drain when
-        // the block had taken a commit before
-        leaving = model_instant == model_open + kgl_dpi_heff(model, LANE);
-        if (model_post_previous == int'(BLOCK_BUSY) && leaving) begin
-          if (state == int'(BLOCK_UNLOCKED) || (state == int'(BLOCK_DRAIN) && !model_taken)) begin
-            add_model_run(int'(BLOCK_IDLE), cycle - model_expected_tag + SHOW_BUSY_CHANGE, 1'b0);
-          end else if (state == int'(BLOCK_DRAIN)) begin
-            add_model_run(int'(BLOCK_DRAIN), cycle - model_expected_tag + SHOW_BUSY_CHANGE, 1'b0);
-          end
-        end
-
+        // An instant that the loss abandons shows no state of its own, so a hit
+        // lost inside a + Heff shows busy up to the loss
         // A drain by instants from D that loses its lock before its apply in
         // t0(D) + 126 shows drain up to the apply, and unlocked once its clear
         // meets channel 0 of instant D + 32 and finds no lock. A sample of the

@@ -2162,9 +2162,8 @@ module tb_kgl_lane #(
         quiet_cycles = (gap != 0) ? LOCK_GAP_CYCLES : 0;
         env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'(gap == 0),
                                  quiet_cycles: quiet_cycles});
-        // Codes that give an arrival in the instant before the error would open a
-        // hit whose busy state shows for one cycle before the loss, which the
-        // state trace does not follow, so an idle block gets them on channel 3.
+        // An idle block gets the codes of the instant before the error on
+        // channel 3, so they open no hit there.
         expected = overrange_instant(broken - INSTANT_CYCLES, ((slot + gap) % 2 != 0) ?
                                      channel_mask(2, slot) : channel_mask(1, CHANNELS - 1), round);
         void'(overrange_instant(broken, channel_mask(CHANNELS, 0), round));
@@ -2554,6 +2553,77 @@ module tb_kgl_lane #(
     return settings;
   endfunction
 
+  // States that the block decides one instant ahead, with a tag error in each
+  // slot of that instant, at lane skews 0 to 3. The error abandons the instant,
+  // so BLK_STATUS must never show its state: the busy state of a hit opened at
+  // a (full-scale codes at a, the error in a + 1), the idle state after a hit
+  // (the error in a + Heff), the drain after a hit that took a commit, and the
+  // idle state after the first baseline update of a settle. The state trace
+  // checks every display cycle.
+
+  task automatic case_abandoned_display(int skew);
+    string options[$] = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
+    lane_settings settings;
+    int heff;
+    int arrival;
+    int first;
+    int drain_losses;
+    int errors;
+    int rounds = 0;
+    env.begin_case($sformatf("abandoned_display_%0d", skew), SEED_FAULTS, "iso_sweep", options);
+    env.lock_gap = 1'b0;
+    settings = env.base_settings();
+    heff = settings.heff();
+    env.start(settings);
+    drain_losses = env.model_count(COUNT_DRAIN_LOSS);
+    errors = env.model_count(COUNT_TAG_ERRORS);
+    for (int slot = 0; slot < CHANNELS; slot++) begin
+      for (int gap = 0; gap < 2; gap++) begin
+        rounds++;
+
+        // busy from a + 1, then the end of the settle after the relock
+        arrival = abandoned_arrival();
+        abandoned_fault(arrival + INSTANT_CYCLES + slot, gap);
+        env.run_until(int'(env.origin) + 2 + LOCK_GAP_INSTANTS);
+        env.wait_instant_state(BLOCK_IDLE, first);
+        abandoned_fault(first + INSTANT_CYCLES + slot, gap);
+        env.wait_idle();
+
+        // idle from a + Heff
+        arrival = abandoned_arrival();
+        abandoned_fault(arrival + heff * INSTANT_CYCLES + slot, gap);
+        env.run_until(int'(env.origin) + heff + LOCK_GAP_INSTANTS);
+        env.wait_idle();
+
+        // drain from a + Heff, with a commit taken while busy
+        arrival = abandoned_arrival();
+        abandoned_fault(arrival + heff * INSTANT_CYCLES + slot, gap);
+        env.run_until(int'(env.origin) + LOSS_INSTANTS);
+        env.commit(settings);
+        env.wait_idle();
+      end
+    end
+    env.finish_case();
+    env.expect_model("hits", env.model_hits_total, 0);
+    env.expect_model("drain losses", env.model_count(COUNT_DRAIN_LOSS) - drain_losses, 3 * rounds);
+    env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS) - errors, 4 * rounds);
+  endtask
+
+  // Full-scale codes on channels 0 to 2 of the origin instant, which give an
+  // arrival there. Returns the cycle of its channel 0.
+  function automatic int abandoned_arrival();
+    int arrival;
+    env.set_origin();
+    arrival = int'(env.origin) * INSTANT_CYCLES + env.skew;
+    for (int c = 0; c < CHANNELS - 1; c++) env.forced_code[arrival+c] = env.code_max;
+    return arrival;
+  endfunction
+
+  // A wrong tag, or valid low, then valid low for a while
+  function automatic void abandoned_fault(int at, int gap);
+    env.tag_faults.push_back('{cycle: at, wrong_tag: 1'(gap == 0), quiet_cycles: LOCK_GAP_CYCLES});
+  endfunction
+
   task automatic run_directed();
     case_iso_sweep(1, "");
     case_windows("single_mwd_shortest", 1'b0, 2, 2, 2, 0, 1);
@@ -2647,6 +2717,9 @@ module tb_kgl_lane #(
       "relock_lost": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_lost(skew);
       "clear_sample": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_clear_sample(skew);
       "overrange": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_overrange_codes(skew);
+      "abandoned_display": begin
+        for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_abandoned_display(skew);
+      end
       "edges": begin
         for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_timed_drain(skew);
         case_abandon_leaving();
