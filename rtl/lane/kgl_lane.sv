@@ -128,8 +128,8 @@ module kgl_lane
   // Snapshots
   logic snapshot_ctrl_drop;
 
-  // The controller copies shadow to active in the cycle after the apply
-  // pulse, so the old configuration is still on ctrl_lane_cfg when it is held.
+  // The controller copies shadow to active at the end of the apply pulse
+  // cycle, so ctrl_lane_cfg still carries the old configuration as we hold it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       epoch_q <= 1'b0;
