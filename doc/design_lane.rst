@@ -479,6 +479,12 @@ channel-3 sample. Channel 0 restarts the count, so an instant cut by a tag
 error or a clear strobes nothing. The overrange flag of a hit is taken from the
 per-sample bit in the token and does not depend on this count.
 
+The stuck state of a channel (``lane_ctrl_stuck``) is updated by each sample
+at stage 4, and the first instant after a clear resets it, because its run
+counter starts at 0. An apply that disables the block, or whose clear finds no
+valid tag 0, sends no such instant, so its disable or unlock marker clears all
+four channels when it passes stage 4.
+
 Steps of a drain by the time base are counted at the block stage. Every step
 enters a 16-stage line (``step_line_q``) two cycles after its port cycle, with
 the run bit of that cycle and the lock after it, and leaves the line 18 cycles

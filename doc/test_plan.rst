@@ -907,6 +907,13 @@ busy and one lost in a + Heff shows busy up to the loss.
        first idle instant after a settle. The state trace must show none of
        these states, and the drain losses, tag errors and hit count are
        checked against the specification.
+   * - ``kgl_lane_clear_stuck``
+     - 1
+     - All four channels stuck, then an apply that disables the block and one
+       that finds the lane unlocked (valid held low from the instant before
+       the commit to past the apply), at lane skews 0 to 3. The stuck
+       channels of ``BLK_STATUS`` must be clear after each apply, in the lane
+       and in the model.
 
 These directed cases cover the arrival rule, the hit flags and pile-up:
 

@@ -361,8 +361,12 @@ module kgl_ingress
       token_s5 <= '0;
       ingress_ctrl_stuck_event <= 1'b0;
     end else begin
+      // An apply that disables the lane or finds no tag 0 sends no instant to
+      // clear the stuck state, so its marker clears it
       if (token_s4.kind == TOKEN_SAMPLE) begin
         stuck_q[token_s4.channel] <= stuck_s4;
+      end else if ((token_s4.kind == TOKEN_UNLOCK) || (token_s4.kind == TOKEN_DISABLE)) begin
+        stuck_q <= '0;
       end
       token_s5 <= token_s4;
       token_s5.stuck <= stuck_s4;

@@ -111,6 +111,12 @@ module tb_kgl_lane #(
   localparam int OVERRANGE_DISABLED_CYCLES = 128;
   localparam int OVERRANGE_BREAK_INSTANT = 10;
 
+  // Samples held back past the apply of a drain by the time base, and the
+  // cycles from that apply to the stuck check, which the marker of the clear
+  // takes 4 cycles to reach
+  localparam int CLEAR_QUIET_CYCLES = 800;
+  localparam int CLEAR_SHOW_CYCLES = 8;
+
   // Syncs around a lock lost before a drain begins, in cycles from the start
   // step, the loss or the deciding instant, and the COMMIT write after a sync
   localparam int SYNC_AFTER_LOSS = 20;
@@ -2624,6 +2630,61 @@ module tb_kgl_lane #(
     env.tag_faults.push_back('{cycle: at, wrong_tag: 1'(gap == 0), quiet_cycles: LOCK_GAP_CYCLES});
   endfunction
 
+  // The stuck channels of BLK_STATUS after an apply that sends the lane no
+  // instant: one that disables the block, and one that finds the lane
+  // unlocked, at lane skews 0 to 3. All four channels are stuck before it.
+
+  task automatic case_clear_stuck(int skew);
+    string options[$] = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
+    lane_settings settings;
+    lane_settings off;
+    int fault;
+    int applies;
+    env.begin_case($sformatf("clear_stuck_%0d", skew), SEED_FAULTS, "iso_sweep", options);
+    env.lock_gap = 1'b0;
+    settings = env.base_settings();
+    settings.stuck_limit(STUCK_LIMIT);
+    off = settings.copy();
+    off.control(1'b0, 1'b0, 1'b0, 1'b0);
+    env.start(settings);
+
+    // disabled by the apply
+    env.run_instants(2 * STUCK_LIMIT);
+    check_stuck("stuck before the disabling apply", 'hF);
+    env.commit(off);
+    env.wait_state(BLOCK_DISABLED);
+    env.run_instants(RUN_EDGE_INSTANTS);
+    check_stuck("stuck after the disabling apply", 0);
+
+    // unlocked at the apply of a drain by the time base
+    env.commit(settings);
+    env.wait_idle();
+    env.run_instants(2 * STUCK_LIMIT);
+    check_stuck("stuck before the apply to an unlocked lane", 'hF);
+    fault = env.stimulus_cycle + 1;
+    env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'b0, quiet_cycles: CLEAR_QUIET_CYCLES});
+    env.run_cycles(INSTANT_CYCLES);
+    applies = env.model_applies.size();
+    env.commit(settings);
+    while (env.model_applies.size() == applies || env.cycle < env.model_applies[$] + CLEAR_SHOW_CYCLES) begin
+      env.step();
+    end
+    if (env.stimulus_cycle > fault + CLEAR_QUIET_CYCLES) env.error("the samples came back before the check");
+    check_stuck("stuck after the apply to an unlocked lane", 0);
+    env.wait_idle();
+    env.finish_case();
+  endtask
+
+  // BLK_STATUS stuck channels of the lane and the model against the expected mask
+  function automatic void check_stuck(string label, int expected);
+    int status;
+    void'(kgl_dpi_apb_read(env.model, BLOCK_BASE + BLK_STATUS, status));
+    env.expect_model({"model ", label}, (status >> 4) & 'hF, expected);
+    if (int'(env.bus.lane_ctrl_stuck) != ((status >> 4) & 'hF)) begin
+      env.error($sformatf("%s: lane %b, model %b", label, env.bus.lane_ctrl_stuck, 4'(status >> 4)));
+    end
+  endfunction
+
   task automatic run_directed();
     case_iso_sweep(1, "");
     case_windows("single_mwd_shortest", 1'b0, 2, 2, 2, 0, 1);
@@ -2717,6 +2778,7 @@ module tb_kgl_lane #(
       "relock_lost": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_lost(skew);
       "clear_sample": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_clear_sample(skew);
       "overrange": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_overrange_codes(skew);
+      "clear_stuck": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_clear_stuck(skew);
       "abandoned_display": begin
         for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_abandoned_display(skew);
       end
