@@ -26,7 +26,8 @@ module kgl_hitdet_chk
     input logic signed [BALANCE_W-1:0] balance_q,
     input logic [OWED_W-1:0] dead_owed_q,
     input logic tick,
-    input logic [TICK_SINCE_W-1:0] marker_ticks_q
+    input logic [TICK_SINCE_W-1:0] marker_ticks_q,
+    input logic display_hold_q
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -194,5 +195,12 @@ module kgl_hitdet_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       shaper_hitdet_base_update && state_q == BLOCK_SETTLE && baseline_phase_q && marker |=>
       state_q != BLOCK_IDLE);
+
+  // A held state stays on show only until the marker of the abandoned
+  // instant, which reaches the block stage within four cycles, before any step
+  a_display_hold_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(display_hold_q) |-> ##[0:3] marker);
+  a_display_hold_no_step :
+  assert property (@(posedge clk) disable iff (!rst_n) display_hold_q |-> !step);
 
 endmodule

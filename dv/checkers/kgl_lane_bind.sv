@@ -41,7 +41,8 @@ bind kgl_hitdet kgl_hitdet_chk u_kgl_hitdet_chk (
     .balance_q                (balance_q),
     .dead_owed_q              (dead_owed_q),
     .tick                     (tick),
-    .marker_ticks_q           (marker_ticks_q)
+    .marker_ticks_q           (marker_ticks_q),
+    .display_hold_q           (display_hold_q)
 );
 
 bind kgl_mwd kgl_mwd_chk u_kgl_mwd_chk (
