@@ -26,7 +26,8 @@ module kgl_hitdet_chk
     input logic signed [BALANCE_W-1:0] balance_q,
     input logic [OWED_W-1:0] dead_owed_q,
     input logic tick,
-    input logic [TICK_SINCE_W-1:0] marker_ticks_q
+    input logic [TICK_SINCE_W-1:0] marker_ticks_q,
+    input logic display_hold_q
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -182,11 +183,24 @@ module kgl_hitdet_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       marker_ticks_q == TICK_SINCE_W'($countones(tick_history_q)));
 
-  // One block event per cycle, and the end of settle never meets a step
+  // One block event per cycle, and the end of settle never meets a step. A
+  // marker can meet it (a lock lost in slot 1 of the next instant), and then
+  // the marker wins, so the block never shows idle.
   a_step_or_marker :
   assert property (@(posedge clk) disable iff (!rst_n) !(step && marker));
   a_settle_end_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shaper_hitdet_base_update && state_q == BLOCK_SETTLE && baseline_phase_q |-> !step && !marker);
+      shaper_hitdet_base_update && state_q == BLOCK_SETTLE && baseline_phase_q |-> !step);
+  a_settle_end_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shaper_hitdet_base_update && state_q == BLOCK_SETTLE && baseline_phase_q && marker |=>
+      state_q != BLOCK_IDLE);
+
+  // A held state stays on show only until the marker of the abandoned
+  // instant, which reaches the block stage within four cycles, before any step
+  a_display_hold_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(display_hold_q) |-> ##[0:3] marker);
+  a_display_hold_no_step :
+  assert property (@(posedge clk) disable iff (!rst_n) display_hold_q |-> !step);
 
 endmodule

@@ -111,6 +111,12 @@ module tb_kgl_lane #(
   localparam int OVERRANGE_DISABLED_CYCLES = 128;
   localparam int OVERRANGE_BREAK_INSTANT = 10;
 
+  // Samples held back past the apply of a drain by the time base, and the
+  // cycles from that apply to the stuck check, which the marker of the clear
+  // takes 4 cycles to reach
+  localparam int CLEAR_QUIET_CYCLES = 800;
+  localparam int CLEAR_SHOW_CYCLES = 8;
+
   // Syncs around a lock lost before a drain begins, in cycles from the start
   // step, the loss or the deciding instant, and the COMMIT write after a sync
   localparam int SYNC_AFTER_LOSS = 20;
@@ -2162,9 +2168,8 @@ module tb_kgl_lane #(
         quiet_cycles = (gap != 0) ? LOCK_GAP_CYCLES : 0;
         env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'(gap == 0),
                                  quiet_cycles: quiet_cycles});
-        // Codes that give an arrival in the instant before the error would open a
-        // hit whose busy state shows for one cycle before the loss, which the
-        // state trace does not follow, so an idle block gets them on channel 3.
+        // An idle block gets the codes of the instant before the error on
+        // channel 3, so they open no hit there.
         expected = overrange_instant(broken - INSTANT_CYCLES, ((slot + gap) % 2 != 0) ?
                                      channel_mask(2, slot) : channel_mask(1, CHANNELS - 1), round);
         void'(overrange_instant(broken, channel_mask(CHANNELS, 0), round));
@@ -2554,6 +2559,132 @@ module tb_kgl_lane #(
     return settings;
   endfunction
 
+  // States that the block decides one instant ahead, with a tag error in each
+  // slot of that instant, at lane skews 0 to 3. The error abandons the instant,
+  // so BLK_STATUS must never show its state: the busy state of a hit opened at
+  // a (full-scale codes at a, the error in a + 1), the idle state after a hit
+  // (the error in a + Heff), the drain after a hit that took a commit, and the
+  // idle state after the first baseline update of a settle. The state trace
+  // checks every display cycle.
+
+  task automatic case_abandoned_display(int skew);
+    string options[$] = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
+    lane_settings settings;
+    int heff;
+    int arrival;
+    int first;
+    int drain_losses;
+    int errors;
+    int rounds = 0;
+    env.begin_case($sformatf("abandoned_display_%0d", skew), SEED_FAULTS, "iso_sweep", options);
+    env.lock_gap = 1'b0;
+    settings = env.base_settings();
+    heff = settings.heff();
+    env.start(settings);
+    drain_losses = env.model_count(COUNT_DRAIN_LOSS);
+    errors = env.model_count(COUNT_TAG_ERRORS);
+    for (int slot = 0; slot < CHANNELS; slot++) begin
+      for (int gap = 0; gap < 2; gap++) begin
+        rounds++;
+
+        // busy from a + 1, then the end of the settle after the relock
+        arrival = abandoned_arrival();
+        abandoned_fault(arrival + INSTANT_CYCLES + slot, gap);
+        env.run_until(int'(env.origin) + 2 + LOCK_GAP_INSTANTS);
+        env.wait_instant_state(BLOCK_IDLE, first);
+        abandoned_fault(first + INSTANT_CYCLES + slot, gap);
+        env.wait_idle();
+
+        // idle from a + Heff
+        arrival = abandoned_arrival();
+        abandoned_fault(arrival + heff * INSTANT_CYCLES + slot, gap);
+        env.run_until(int'(env.origin) + heff + LOCK_GAP_INSTANTS);
+        env.wait_idle();
+
+        // drain from a + Heff, with a commit taken while busy
+        arrival = abandoned_arrival();
+        abandoned_fault(arrival + heff * INSTANT_CYCLES + slot, gap);
+        env.run_until(int'(env.origin) + LOSS_INSTANTS);
+        env.commit(settings);
+        env.wait_idle();
+      end
+    end
+    env.finish_case();
+    env.expect_model("hits", env.model_hits_total, 0);
+    env.expect_model("drain losses", env.model_count(COUNT_DRAIN_LOSS) - drain_losses, 3 * rounds);
+    env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS) - errors, 4 * rounds);
+  endtask
+
+  // Full-scale codes on channels 0 to 2 of the origin instant, which give an
+  // arrival there. Returns the cycle of its channel 0.
+  function automatic int abandoned_arrival();
+    int arrival;
+    env.set_origin();
+    arrival = int'(env.origin) * INSTANT_CYCLES + env.skew;
+    for (int c = 0; c < CHANNELS - 1; c++) env.forced_code[arrival+c] = env.code_max;
+    return arrival;
+  endfunction
+
+  // A wrong tag, or valid low, then valid low for a while
+  function automatic void abandoned_fault(int at, int gap);
+    env.tag_faults.push_back('{cycle: at, wrong_tag: 1'(gap == 0), quiet_cycles: LOCK_GAP_CYCLES});
+  endfunction
+
+  // The stuck channels of BLK_STATUS after an apply that sends the lane no
+  // instant: one that disables the block, and one that finds the lane
+  // unlocked, at lane skews 0 to 3. All four channels are stuck before it.
+
+  task automatic case_clear_stuck(int skew);
+    string options[$] = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
+    lane_settings settings;
+    lane_settings off;
+    int fault;
+    int applies;
+    env.begin_case($sformatf("clear_stuck_%0d", skew), SEED_FAULTS, "iso_sweep", options);
+    env.lock_gap = 1'b0;
+    settings = env.base_settings();
+    settings.stuck_limit(STUCK_LIMIT);
+    off = settings.copy();
+    off.control(1'b0, 1'b0, 1'b0, 1'b0);
+    env.start(settings);
+
+    // disabled by the apply
+    env.run_instants(2 * STUCK_LIMIT);
+    check_stuck("stuck before the disabling apply", 'hF);
+    env.commit(off);
+    env.wait_state(BLOCK_DISABLED);
+    env.run_instants(RUN_EDGE_INSTANTS);
+    check_stuck("stuck after the disabling apply", 0);
+
+    // unlocked at the apply of a drain by the time base
+    env.commit(settings);
+    env.wait_idle();
+    env.run_instants(2 * STUCK_LIMIT);
+    check_stuck("stuck before the apply to an unlocked lane", 'hF);
+    fault = env.stimulus_cycle + 1;
+    env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'b0, quiet_cycles: CLEAR_QUIET_CYCLES});
+    env.run_cycles(INSTANT_CYCLES);
+    applies = env.model_applies.size();
+    env.commit(settings);
+    while (env.model_applies.size() == applies || env.cycle < env.model_applies[$] + CLEAR_SHOW_CYCLES) begin
+      env.step();
+    end
+    if (env.stimulus_cycle > fault + CLEAR_QUIET_CYCLES) env.error("the samples came back before the check");
+    check_stuck("stuck after the apply to an unlocked lane", 0);
+    env.wait_idle();
+    env.finish_case();
+  endtask
+
+  // BLK_STATUS stuck channels of the lane and the model against the expected mask
+  function automatic void check_stuck(string label, int expected);
+    int status;
+    void'(kgl_dpi_apb_read(env.model, BLOCK_BASE + BLK_STATUS, status));
+    env.expect_model({"model ", label}, (status >> 4) & 'hF, expected);
+    if (int'(env.bus.lane_ctrl_stuck) != ((status >> 4) & 'hF)) begin
+      env.error($sformatf("%s: lane %b, model %b", label, env.bus.lane_ctrl_stuck, 4'(status >> 4)));
+    end
+  endfunction
+
   task automatic run_directed();
     case_iso_sweep(1, "");
     case_windows("single_mwd_shortest", 1'b0, 2, 2, 2, 0, 1);
@@ -2647,6 +2778,10 @@ module tb_kgl_lane #(
       "relock_lost": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_lost(skew);
       "clear_sample": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_clear_sample(skew);
       "overrange": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_overrange_codes(skew);
+      "clear_stuck": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_clear_stuck(skew);
+      "abandoned_display": begin
+        for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_abandoned_display(skew);
+      end
       "edges": begin
         for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_relock_timed_drain(skew);
         case_abandon_leaving();
