@@ -343,8 +343,9 @@ instants long and follow each other without gaps, starting at the first
 instant after the settle fill (see Reconfiguration). An instant is *quiet*
 when the block is idle or in the baseline phase of settle, there is no arrival
 at that instant, the protection interval is not running, and no channel has
-``y_c[n] >= THRESH_c``. A window is *good* when all of its own instants and all
-instants of the following window (the guard) are quiet. The value of a window
+``y_c[n] >= THRESH_c``, where ``THRESH_c`` is a two's complement number. A
+window is *good* when all of its own instants and all instants of the
+following window (the guard) are quiet. The value of a window
 is ``T_c`` at its last instant, which is the sum of ``y_c`` over the window.
 
 At the end of each guard window whose predecessor is good, the value of the
@@ -1129,7 +1130,7 @@ Block ``b`` has its registers at ``0x1000 + 0x100*b``.
      - THRESH_c
      - SH
      - 0x7FFFF
-     - 19:0, signed compare with ``y_c``
+     - 19:0, two's complement, compared signed with ``y_c``
    * - 0x70
      - BLK_STATUS
      - RO

@@ -82,10 +82,12 @@ module kgl_shaper
   kgl_lane_cfg_t cfg_unused;
   kgl_lane_token_t token_unused;
 
-  // Channel trigger, the threshold unsigned and y signed
+  // Channel trigger, threshold and y both signed
   assign threshold_s15 = ctrl_lane_cfg.channel[mwd_lane_token_s15.channel].threshold;
   assign y_wide_s15 = {{(CMP_W - HW) {mwd_lane_y_s15[HW-1]}}, mwd_lane_y_s15};
-  assign threshold_wide_s15 = {{(CMP_W - THRESHOLD_W) {1'b0}}, threshold_s15};
+  assign threshold_wide_s15 = {
+    {(CMP_W - THRESHOLD_W) {threshold_s15[THRESHOLD_W-1]}}, threshold_s15
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
