@@ -36,6 +36,11 @@ if (1) begin : kgl_top_random
   localparam int SYNC_LOW_ADDRESS = 'h10;
   localparam int SYNC_HIGH_ADDRESS = 'h14;
   localparam int FRAME_PERIOD_ADDRESS = 'h20;
+  localparam int STUCK_EVENTS_OFFSET = 'hB0;
+  localparam int STATUS_OFFSET = 'h70;
+  localparam int WATCH_MARGIN_CYCLES = 64;
+  localparam int CONSTANT_INSTANTS = 400;
+  localparam int BURSTS = 4;
   localparam int DELAY_MAX = 1024;
   localparam int WALK_ENTRIES = 32;
   localparam int POSITION_ENTRIES = 4096;
@@ -43,7 +48,7 @@ if (1) begin : kgl_top_random
   localparam int TABLE_SPOT_READS = 8;
   localparam int MAX_TABLE_BLOCKS = 3;
   localparam int SETTLE_CYCLES = 6000;
-  localparam int RUN_INSTANTS = 30_000;
+  localparam int RUN_INSTANTS = 40_000;
   localparam longint unsigned CYCLE_LIMIT = 2_000_000;
 
   // Every hit of a block is at least 24 instants after the one before, and a
@@ -92,9 +97,16 @@ if (1) begin : kgl_top_random
   bit run_singles;
   bit run_snapshot;
   bit link_running;
+  int addresses[$];
+  bit changed[int];
+  bit watching;
   bit relieved;
   int reliefs;
   int commits;
+
+  // Runs outside the suite can draw the largest threshold in place of every
+  // negative one, with the rest of the seed's draws unchanged
+  bit positive_thresholds = $test$plusargs("positive_thresholds");
 
   // Draws
 
@@ -180,6 +192,7 @@ if (1) begin : kgl_top_random
     int rate;
     int depth;
     int gain;
+    int threshold;
 
     control = int'(chance(90));
     control |= int'(chance(30)) << 1;
@@ -194,35 +207,37 @@ if (1) begin : kgl_top_random
     length = field(2, 32, 4, 24);
     gap = field(0, 63, 0, 10);
     settings[b][WINDOWS_INDEX] = (gap << 24) | (length << 16) | (m2 << 8) | m1;
-    settings[b][CFT_INDEX] = (field(0, 31, 0, 31) << 16) | (field(0, 255, 70, 140) << 8) |
-        field(1, 8, 1, 4);
+    settings[b][CFT_INDEX] = (field(0, 31, 0, 31) << 16) | (field(0, 255, 90, 115) << 8) |
+        field(1, 8, 1, 3);
     settings[b][HOLDOFF_INDEX] = field(0, 255, 24, 80);
     settings[b][BASELINE_INDEX] = field(0, 7, 0, 4);
     settings[b][ARRIVAL_INDEX] = chance(84) ? log_uniform(scaled(120), scaled(3000)) :
         field(0, 'hFFFFF, 0, 'hFFFFF, 30, 40);
     settings[b][STUCK_INDEX] = chance(50) ? 0 : field(1, 'hFFFF, 2, 200, 15, 20);
 
-    depth = chance(50) ? 0 : field(1, 255, 1, 16);
+    depth = chance(60) ? 0 : field(1, 255, 1, 16);
     rate = chance(80) ? log_uniform(20, 3000) : field(0, 'hFFFF, 0, 'hFFFF, 30, 40);
     settings[b][TOKEN_INDEX] = (depth << 16) | rate;
     settings[b][BUFFER_INDEX] = 0;
     settings[b][BUFFER_INDEX] = draw_buffer(b);
     if (first) begin
-      settings[b][COARSE_INDEX] = field(-512, 511, -100, 100) & 'h3FF;
+      settings[b][COARSE_INDEX] = field(-512, 511, -16, 16) & 'h3FF;
     end
     settings[b][SNAPSHOT_INDEX] = draw_snapshot();
     settings[b][WEIGHT_INDEX] = (field(0, 255, 1, 8) << 8) | field(0, 255, 1, 8);
 
     for (int c = 0; c < CHANNELS; c++) begin
       int code;
-      if (chance(88)) code = pedestal[b][c] + scaled(uniform(-4, 4));
+      if (chance(95)) code = pedestal[b][c] + scaled(uniform(-4, 4));
       else code = field(0, 'hFFFF, 0, (1 << SAMPLE_WIDTH) - 1, 25, 20);
       gain = field(0, 'hFFFF, 8000, 32000, 3, 10);
       settings[b][CHANNEL_INDEX+c] = (gain << 16) | (code & 'hFFFF);
       settings[b][INV_TAU1_INDEX+c] = field(0, 'hFFFF, 11_000, 15_000, 3, 10);
       settings[b][INV_TAU2_INDEX+c] = field(0, 'hFFFF, 0, 3000, 5, 10);
-      settings[b][THRESH_INDEX+c] = chance(90) ? log_uniform(scaled(30), scaled(400)) :
-          field(-'h80000, 'h7FFFF, 0, 'h7FFFF, 25, 20) & 'hFFFFF;
+      threshold = chance(90) ? log_uniform(scaled(30), scaled(400)) :
+          field(-'h80000, 'h7FFFF, 0, 'h7FFFF, 25, 20);
+      if (threshold < 0 && positive_thresholds) threshold = 'h7FFFF;
+      settings[b][THRESH_INDEX+c] = threshold & 'hFFFFF;
     end
   endfunction
 
@@ -240,7 +255,7 @@ if (1) begin : kgl_top_random
     int high;
     int delay_min;
 
-    window = field(0, 255, 16, 160);
+    window = field(0, 255, 64, 255);
     delay_min = (2 * window) / 64 + 1;
     delay = field(delay_min, DELAY_MAX, 64, 512);
     policy = uniform(0, 3) | (int'(chance(85)) << 4) | (int'(chance(75)) << 5);
@@ -287,7 +302,8 @@ if (1) begin : kgl_top_random
 
   // Generator options: every block with pulses of its own rate and noise,
   // a second pulse on some arrivals for pile-up, random pairs near the
-  // prompt or near the delayed window, and sometimes clipped pulses
+  // prompt or near the delayed window, bursts of pairs near the other one,
+  // and sometimes clipped pulses
   function automatic string traffic();
     string options;
     int low;
@@ -303,7 +319,7 @@ if (1) begin : kgl_top_random
         $sformatf(
             ";rate.%0d=%0d;sigma.%0d=%0.2f;follow.%0d=%0.2f",
             b,
-            chance(10) ? 5000 : log_uniform(20_000, 2_000_000),
+            chance(10) ? 20_000 : log_uniform(100_000, 3_000_000),
             b,
             chance(10) ? 0.0 : real'(uniform(5, 40)) / 10.0,
             b,
@@ -312,18 +328,35 @@ if (1) begin : kgl_top_random
       };
     end
     options = {options, $sformatf(";follow_gap=%0d:%0d", uniform(4, 12), uniform(12, 60))};
-    spread = real'(uniform(0, 400)) / 100.0;
+    spread = real'(uniform(0, chance(70) ? 100 : 400)) / 100.0;
     centre = chance(70) ? 0.0 : real'(delay);
     if (centre + spread > real'(DELAY_MAX)) spread = real'(DELAY_MAX) - centre;
     options = {
       options,
       $sformatf(
           ";pair_rate=%0d;pair_time=%0.2f:%0.2f",
-          log_uniform(10_000, 2_000_000),
+          log_uniform(500_000, 4_000_000),
           centre - spread,
           centre + spread
       )
     };
+    for (int k = 0; k < BURSTS; k++) begin
+      int first;
+      real delta;
+      first = uniform(0, BLOCKS - 2);
+      delta = centre == 0.0 ? real'(delay) - real'(uniform(0, 50)) / 100.0 :
+          real'(uniform(-50, 50)) / 100.0;
+      options = {
+        options,
+        $sformatf(
+            ";pair_burst=%0d:%0d:%0.2f:%0d",
+            uniform(100, RUN_INSTANTS - 2000),
+            uniform(1, (BLOCKS - first) / 2),
+            delta,
+            first
+        )
+      };
+    end
     if (chance(30)) begin
       options = {
         options,
@@ -503,6 +536,137 @@ if (1) begin : kgl_top_random
     u_bench.link.set_profile(LINK_FULL);
   endtask
 
+  // End of run
+
+  // Reads a register of the model as software would, with no side effect for these addresses
+  function automatic int model_read(input int address);
+    int value;
+    void'(kgl_dpi_apb_read(u_bench.model, address, value));
+    return value;
+  endfunction
+
+  // Stuck entries and the end of a settle go on with the run bit clear, and
+  // the cycle in which a register shows them is not specified. These
+  // registers are compared only when the model kept them unchanged from
+  // before to after the counter reads.
+  function automatic bit watched(input int address);
+    int offset;
+    if (address == kgl_seq_global_address("status") || address == kgl_seq_global_address("commit")) begin
+      return 1'b1;
+    end
+    if (address < BLOCK_BASE) return 1'b0;
+    offset = (address - BLOCK_BASE) % BLOCK_SPAN;
+    return offset == STUCK_EVENTS_OFFSET || offset == STATUS_OFFSET;
+  endfunction
+
+  task automatic watch_model();
+    int last[int];
+    foreach (addresses[i]) last[addresses[i]] = model_read(addresses[i]);
+    while (watching) begin
+      @(posedge u_bench.clk);
+      foreach (addresses[i]) begin
+        int value;
+        value = model_read(addresses[i]);
+        if (value != last[addresses[i]]) changed[addresses[i]] = 1'b1;
+        last[addresses[i]] = value;
+      end
+    end
+  endtask
+
+  // The counter reads of the bench's end of run, with the watched registers compared afterwards
+  task automatic read_counters();
+    int kind;
+    int address;
+    int data;
+    int strobe;
+    int expect_error;
+    int check;
+    int rtl_error[int];
+    int rtl_data[int];
+    int model_error[int];
+    int model_data[int];
+    int unsettled;
+
+    addresses.delete();
+    for (int b = 0; b < BLOCKS; b++) begin
+      addresses.push_back(BLOCK_BASE + BLOCK_SPAN * b + STUCK_EVENTS_OFFSET);
+      addresses.push_back(BLOCK_BASE + BLOCK_SPAN * b + STATUS_OFFSET);
+    end
+    addresses.push_back(kgl_seq_global_address("status"));
+    addresses.push_back(kgl_seq_global_address("commit"));
+    changed.delete();
+    u_bench.register_value.delete();
+    u_bench.model_value.delete();
+    watching = 1'b1;
+    fork
+      watch_model();
+    join_none
+    u_bench.wait_cycles(WATCH_MARGIN_CYCLES);
+    void'(kgl_seq_build("counters"));
+    while (kgl_seq_next(kind, address, data, strobe, expect_error, check) != 0) begin
+      int read_error;
+      int read_data;
+      int expected_error;
+      int expected_data;
+      u_bench.apb_access(kind, address, data, strobe, read_error, read_data, expected_error,
+                         expected_data);
+      if (watched(address)) begin
+        rtl_error[address] = read_error;
+        rtl_data[address] = read_data;
+        model_error[address] = expected_error;
+        model_data[address] = expected_data;
+      end else begin
+        u_bench.check_access(kind, address, data, expect_error, check, read_error, read_data,
+                             expected_error, expected_data);
+      end
+    end
+    u_bench.wait_cycles(WATCH_MARGIN_CYCLES);
+    watching = 1'b0;
+    u_bench.wait_cycles(2);
+
+    unsettled = 0;
+    foreach (addresses[i]) begin
+      address = addresses[i];
+      if (changed.exists(address)) begin
+        u_bench.register_value[address] = rtl_data[address];
+        u_bench.model_value[address] = model_data[address];
+        $display("note: %04h not compared, the model changed it during the reads", address);
+        unsettled++;
+      end else begin
+        u_bench.check_access(ACCESS_READ, address, 0, EXPECT_MODEL, 0, rtl_error[address],
+                             rtl_data[address], model_error[address], model_data[address]);
+      end
+    end
+
+    for (int b = 0; b < BLOCKS; b++) begin
+      int rtl_sum;
+      int model_sum;
+      rtl_sum = u_bench.counter_of(b, "accepted") + u_bench.counter_of(b, "buffer_full_drop");
+      model_sum = u_bench.model_counter_of(b, "accepted") +
+          u_bench.model_counter_of(b, "buffer_full_drop");
+      if (rtl_sum != model_sum) begin
+        u_bench.error($sformatf("block %0d accepted plus buffer-full %0d, the model has %0d", b,
+                                rtl_sum, model_sum));
+      end
+      u_bench.check_snapshot_drops(b);
+    end
+  endtask
+
+  // Every lane then carries its pedestal alone, so stuck channels stay stuck
+  // and no settle is held up by noise while the counters are read
+  task automatic end_run();
+    u_bench.run_sequence("stop");
+    u_bench.wait_idle();
+    u_bench.start_traffic("poisson_8m", "rate=0;sigma=0", seed);
+    u_bench.run_instants(CONSTANT_INSTANTS);
+    u_bench.wait_stream_quiet();
+    kgl_dpi_finish(u_bench.model);
+    if (kgl_dpi_check_finish(u_bench.model) != u_bench.model_errors_seen) begin
+      u_bench.model_mismatch();
+    end
+    read_counters();
+  endtask
+
   // Commits
 
   // New shadow settings for one to four blocks, sometimes with new quanta
@@ -603,7 +767,7 @@ if (1) begin : kgl_top_random
     u_bench.stop_traffic();
     link_running = 1'b0;
     u_bench.wait_cycles(2 * RELIEF_POLL_CYCLES);
-    u_bench.drain_and_check();
+    end_run();
 
     // Singles lists of the blocks that had theirs on throughout
     singles_mask = 0;
