@@ -513,6 +513,33 @@ Tests
        measures the CFT time error and the energy error against its
        double-precision chain.
      -
+   * - ``kgl_top_random``
+     - 16, 14, 128
+     - A legal value of every register that software can set, drawn from the
+       seed: every per-block and per-channel setting, the walk, position and
+       calibration tables of one to three blocks, the coincidence, egress and
+       frame settings, the sync value and the lane skews. A field sits at an
+       end of its range or anywhere in it now and then, and otherwise in a
+       range where the block gives hits. Every block gets pulses at a rate of
+       its own (20 k/s to 3 M/s) with its own noise, a second pulse on some
+       arrivals for pile-up, random pairs near the prompt or the delayed
+       window, bursts of pairs near the other one, and on some seeds clipped
+       pulses. The link changes between its profiles at random, and runs at
+       full rate while the model holds 20 records not yet delivered, so no
+       coincidence queue fills and the merge never stops. One or two commits
+       of newly drawn shadow settings go to one to four blocks mid-run. Hits,
+       singles, records and counters are compared with the model, and every
+       register written is read back. The specification leaves free which
+       singles a block loses at its limit and in which cycle a single is
+       released, and the model cannot follow a stopped merge. The draws
+       therefore keep every block below its reservation and cap (or refuse
+       all its singles with both at 0), the high-water mark at 48 or below
+       and frames at least 34 instants apart, and a commit never changes a
+       block's singles-list bit. At the end the lanes carry their
+       pedestals alone, and a stuck count or status that the model changes
+       while the counters are read is left out. ``+positive_thresholds``
+       draws the largest threshold in place of each negative one.
+     -
 
 The build column gives ``NUM_BLOCKS``, ``SAMPLE_WIDTH`` and ``MERGE_DEPTH``.
 Every value the requirements name for the three parameters is built by at
