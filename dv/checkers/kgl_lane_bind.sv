@@ -14,7 +14,8 @@ bind kgl_lane kgl_lane_chk u_kgl_lane_chk (
     .lane_ctrl_apply      (lane_ctrl_apply),
     .lane_ctrl_idle       (lane_ctrl_idle),
     .ingress_hitdet_locked(ingress_hitdet_locked),
-    .ingress_mwd_token_s4 (ingress_mwd_token_s4)
+    .ingress_mwd_token_s4 (ingress_mwd_token_s4),
+    .ingress_mwd_token_s5 (ingress_mwd_token_s5)
 );
 
 bind kgl_hitdet kgl_hitdet_chk u_kgl_hitdet_chk (

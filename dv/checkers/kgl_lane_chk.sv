@@ -16,7 +16,8 @@ module kgl_lane_chk
     input logic lane_ctrl_apply,
     input logic lane_ctrl_idle,
     input logic ingress_hitdet_locked,
-    input kgl_lane_token_t ingress_mwd_token_s4
+    input kgl_lane_token_t ingress_mwd_token_s4,
+    input kgl_lane_token_t ingress_mwd_token_s5
 );
 
   kgl_time_t last_time_q;
@@ -29,6 +30,10 @@ module kgl_lane_chk
   logic [2:0] overrange_history_q;
   logic [2:0] overrange_event_q;
   logic [2:0] overrange_expected;
+  kgl_lane_token_t sample_history_q[CHANNELS-1];
+  kgl_lane_token_t sample_recent[CHANNELS];
+  kgl_lane_token_t entry_sample;
+  kgl_lane_token_t entry_instant_end;
 
   always_ff @(posedge clk) begin
     count_q <= ctrl_lane_time_count;
@@ -75,6 +80,25 @@ module kgl_lane_chk
       ((ingress_mwd_token_s4.kind == TOKEN_SAMPLE) && (ingress_mwd_token_s4.channel == 2'd3)) ?
       3'(overrange_history_q[0]) + 3'(overrange_history_q[1]) + 3'(overrange_history_q[2]) +
       3'(ingress_mwd_token_s4.overrange) : 3'd0;
+
+  // Samples at s5 in this cycle and the last three, the oldest last. The s5
+  // token carries the stuck bit of its sample.
+  always_ff @(posedge clk) begin
+    sample_history_q[0] <= ingress_mwd_token_s5;
+    for (int index = 1; index < CHANNELS - 1; index++) begin
+      sample_history_q[index] <= sample_history_q[index-1];
+    end
+  end
+
+  always_comb begin
+    sample_recent[0] = ingress_mwd_token_s5;
+    for (int index = 1; index < CHANNELS; index++) begin
+      sample_recent[index] = sample_history_q[index-1];
+    end
+  end
+
+  assign entry_sample = sample_recent[CHANNELS-1];
+  assign entry_instant_end = sample_recent[entry_sample.channel];
 
   // Known outputs after reset
   a_control_known :
@@ -152,5 +176,13 @@ module kgl_lane_chk
   a_overrange_per_instant :
   assert property (@(posedge clk) disable iff (!rst_n)
       count_valid_q |-> overrange_event_q == overrange_expected);
+
+  // A stuck entry is strobed four cycles after its own stuck sample at s4,
+  // and only when channel 3 of the same instant has followed it there
+  a_stuck_entry_completed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lane_ctrl_events.stuck_event |-> (entry_sample.kind == TOKEN_SAMPLE) && entry_sample.stuck &&
+      (entry_instant_end.kind == TOKEN_SAMPLE) && (entry_instant_end.channel == 2'd3) &&
+      (entry_instant_end.seq == entry_sample.seq));
 
 endmodule

@@ -32,6 +32,7 @@ $(eval $(call lane_test,kgl_lane_clear_sample,14,clear_sample))
 $(eval $(call lane_test,kgl_lane_overrange,14,overrange))
 $(eval $(call lane_test,kgl_lane_abandoned_display,14,abandoned_display))
 $(eval $(call lane_test,kgl_lane_clear_stuck,14,clear_stuck))
+$(eval $(call lane_test,kgl_lane_stuck_abandoned,14,stuck_abandoned))
 
 LANE_RTL := $(addprefix rtl/lane/,kgl_lane_pkg.sv kgl_ingress.sv kgl_mwd.sv kgl_arrival.sv kgl_shaper.sv \
   kgl_cft.sv kgl_hitdet.sv kgl_hit_record.sv kgl_snapshot.sv kgl_lane.sv)

@@ -101,8 +101,14 @@ module kgl_ingress
   logic [STUCK_LIMIT_W-1:0] run_s3;
   logic [STUCK_LIMIT_W-1:0] run_s4;
   logic [CHANNELS-1:0] stuck_q;
+  logic [CHANNELS-2:0] stuck_pending_q;
+  logic [CHANNELS-2:0] entry_pending_q;
+  logic [CHANNELS-2:0] entry_left_q;
   logic stuck_s4;
   logic stuck_before_s4;
+  logic entry_s4;
+  logic instant_end_s4;
+  logic instant_fresh_s4;
   logic signed [PART_W-1:0] s_wide_s3;
   logic signed [PART_W-1:0] gain_low_s3;
   logic signed [PART_W-1:0] gain_high_s3;
@@ -354,23 +360,49 @@ module kgl_ingress
   assign x_top_unused = product_s4[PRODUCT_W-1:GAIN_SHIFT+X_W];
   assign stuck_s4 = (stuck_limit_s4 != '0) && (run_s4 >= stuck_limit_s4);
   assign stuck_before_s4 = (token_s4.age != '0) && stuck_q[token_s4.channel];
+  assign entry_s4 = stuck_s4 && !stuck_before_s4;
+  assign instant_end_s4 = (token_s4.kind == TOKEN_SAMPLE) && (token_s4.channel == 2'd3);
+  assign instant_fresh_s4 = (token_s4.kind == TOKEN_SAMPLE) && (token_s4.channel == 2'd0) &&
+      (token_s4.age == '0);
 
+  // Stuck state and entries of channels 0 to 2 wait for channel 3, so an
+  // instant cut by a tag error or a clear changes nothing. The entries then
+  // leave one per cycle, each four cycles after its own sample, which ends
+  // before the next channel 3 can arrive.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stuck_q <= '0;
+      stuck_pending_q <= '0;
+      entry_pending_q <= '0;
+      entry_left_q <= '0;
       token_s5 <= '0;
       ingress_ctrl_stuck_event <= 1'b0;
     end else begin
-      // An apply that disables the lane or finds no tag 0 sends no instant to
-      // clear the stuck state, so its marker clears it
-      if (token_s4.kind == TOKEN_SAMPLE) begin
-        stuck_q[token_s4.channel] <= stuck_s4;
-      end else if ((token_s4.kind == TOKEN_UNLOCK) || (token_s4.kind == TOKEN_DISABLE)) begin
+      if ((token_s4.kind == TOKEN_SAMPLE) && (token_s4.channel != 2'd3)) begin
+        stuck_pending_q[token_s4.channel] <= stuck_s4;
+        entry_pending_q[token_s4.channel] <= entry_s4;
+      end
+
+      // A clear ends the stuck state at the first sample after it. An apply
+      // that disables the lane or finds no tag 0 sends no instant, so its
+      // marker clears it instead.
+      if (instant_end_s4) begin
+        stuck_q <= {stuck_s4, stuck_pending_q};
+      end else if (instant_fresh_s4 || (token_s4.kind == TOKEN_UNLOCK) ||
+                   (token_s4.kind == TOKEN_DISABLE)) begin
         stuck_q <= '0;
       end
+
+      if (instant_end_s4) begin
+        ingress_ctrl_stuck_event <= entry_pending_q[0];
+        entry_left_q <= {entry_s4, entry_pending_q[2:1]};
+      end else begin
+        ingress_ctrl_stuck_event <= entry_left_q[0];
+        entry_left_q <= {1'b0, entry_left_q[2:1]};
+      end
+
       token_s5 <= token_s4;
       token_s5.stuck <= stuck_s4;
-      ingress_ctrl_stuck_event <= (token_s4.kind == TOKEN_SAMPLE) && stuck_s4 && !stuck_before_s4;
     end
   end
 

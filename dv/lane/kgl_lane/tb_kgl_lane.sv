@@ -117,6 +117,11 @@ module tb_kgl_lane #(
   localparam int CLEAR_QUIET_CYCLES = 800;
   localparam int CLEAR_SHOW_CYCLES = 8;
 
+  // Stuck rounds: cycles from the tag error to the check, inside the invalid
+  // gap after it, and the longest wait for the relock
+  localparam int STUCK_SHOW_CYCLES = 20;
+  localparam int RELOCK_LIMIT_CYCLES = 400;
+
   // Syncs around a lock lost before a drain begins, in cycles from the start
   // step, the loss or the deciding instant, and the COMMIT write after a sync
   localparam int SYNC_AFTER_LOSS = 20;
@@ -2685,6 +2690,92 @@ module tb_kgl_lane #(
     end
   endfunction
 
+  // A tag error (a wrong tag, or valid low) in each slot of three instants
+  // after a relock, at lane skews 0 to 3. Every channel holds its code, so
+  // all four reach STUCK_LIMIT in instant 12 after the relock:
+  // - instant 12, which must count no entry and show no channel stuck
+  // - instant 13, after the entry of every channel in 12
+  // - instant 0, the relock itself, after a round that left all four stuck
+  typedef enum int {
+    STUCK_AT_LIMIT,
+    STUCK_AFTER_ENTRY,
+    STUCK_AT_RELOCK
+  } stuck_round_e;
+
+  task automatic case_stuck_abandoned(int skew);
+    string options[$] = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
+    lane_settings settings;
+    stuck_round_e round_kind;
+    string label;
+    int first;
+    int fault;
+    int errors;
+    int rounds = 0;
+    env.begin_case($sformatf("stuck_abandoned_%0d", skew), SEED_FAULTS, "iso_sweep", options);
+    env.lock_gap = 1'b0;
+    settings = env.base_settings();
+    settings.stuck_limit(STUCK_LIMIT);
+    env.start(settings);
+    errors = env.model_count(COUNT_TAG_ERRORS);
+
+    // one loss of lock first, so that every round starts at a relock
+    abandoned_fault(env.stimulus_cycle + 1, 1);
+    for (int slot = 0; slot < CHANNELS; slot++) begin
+      for (int gap = 0; gap < 2; gap++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          round_kind = stuck_round_e'(kind);
+          if (round_kind == STUCK_AT_RELOCK && slot == 0) continue;
+          rounds++;
+          wait_relock(first);
+          case (round_kind)
+            STUCK_AT_LIMIT: fault = first + STUCK_LIMIT;
+            STUCK_AFTER_ENTRY: fault = first + STUCK_LIMIT + 1;
+            default: fault = first;
+          endcase
+          fault = fault * INSTANT_CYCLES + env.skew + slot;
+          if (fault < env.stimulus_cycle) env.error("the relock was seen after its fault cycle");
+          label = $sformatf("%s, %s in slot %0d", round_kind.name(),
+                            (gap == 0) ? "wrong tag" : "valid low", slot);
+          stuck_round(label, fault, gap, (round_kind == STUCK_AFTER_ENTRY) ? CHANNELS : 0,
+                      (round_kind == STUCK_AFTER_ENTRY) ? 'hF : 0);
+        end
+      end
+    end
+    wait_relock(first);
+    env.wait_idle();
+    env.finish_case();
+    env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS) - errors, rounds + 1);
+  endtask
+
+  // Steps until the model locks again and returns the instant of that lock
+  task automatic wait_relock(output int first);
+    int previous = env.clear_instant;
+    for (int waited = 0; waited < RELOCK_LIMIT_CYCLES; waited++) begin
+      if (env.clear_instant != previous) break;
+      env.step();
+    end
+    if (env.clear_instant == previous) env.error("no relock after the tag error");
+    first = env.clear_instant;
+  endtask
+
+  // The tag error, then STUCK_EVENTS and the stuck channels inside the gap
+  task automatic stuck_round(string label, int fault, int gap, int entries, int stuck_mask);
+    int model_before = env.model_count(COUNT_STUCK_EVENTS);
+    int lane_before = env.lane_count[COUNT_STUCK_EVENTS];
+    int model_delta;
+    int lane_delta;
+    abandoned_fault(fault, gap);
+    while (env.stimulus_cycle < fault + STUCK_SHOW_CYCLES) env.step();
+    model_delta = env.model_count(COUNT_STUCK_EVENTS) - model_before;
+    lane_delta  = env.lane_count[COUNT_STUCK_EVENTS] - lane_before;
+    env.expect_model({"stuck events of ", label}, model_delta, entries);
+    if (lane_delta != model_delta) begin
+      env.error($sformatf("%s: stuck events %0d on the lane, %0d in the model", label, lane_delta,
+                          model_delta));
+    end
+    check_stuck(label, stuck_mask);
+  endtask
+
   task automatic run_directed();
     case_iso_sweep(1, "");
     case_windows("single_mwd_shortest", 1'b0, 2, 2, 2, 0, 1);
@@ -2779,6 +2870,9 @@ module tb_kgl_lane #(
       "clear_sample": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_clear_sample(skew);
       "overrange": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_overrange_codes(skew);
       "clear_stuck": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_clear_stuck(skew);
+      "stuck_abandoned": begin
+        for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_stuck_abandoned(skew);
+      end
       "abandoned_display": begin
         for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_abandoned_display(skew);
       end
