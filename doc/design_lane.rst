@@ -479,11 +479,22 @@ channel-3 sample. Channel 0 restarts the count, so an instant cut by a tag
 error or a clear strobes nothing. The overrange flag of a hit is taken from the
 per-sample bit in the token and does not depend on this count.
 
-The stuck state of a channel (``lane_ctrl_stuck``) is updated by each sample
-at stage 4, and the first instant after a clear resets it, because its run
-counter starts at 0. An apply that disables the block, or whose clear finds no
-valid tag 0, sends no such instant, so its disable or unlock marker clears all
-four channels when it passes stage 4.
+The stuck state of a channel (``lane_ctrl_stuck``) follows completed
+instants only. Stage 4 compares the run counter with the limit for every
+sample, but keeps the result and the entry (stuck now, not stuck in the last
+completed instant) of channels 0 to 2 in ``stuck_pending_q`` and
+``entry_pending_q``. The channel-3 sample then writes all four stuck bits.
+Channel 0 of the next instant overwrites the pending bits, so an instant cut
+by a tag error or a clear leaves nothing behind, as with ``OVERRANGE``. The
+entries of a completed instant leave one per cycle through a 3-bit shift
+register (``entry_left_q``), each four cycles after its own sample. The four
+samples of a completed instant come in consecutive cycles, so the register is
+empty before the next channel 3 reaches stage 4. The samples of an abandoned
+instant still write ``run_q``, but the next instant is always the first after
+a clear, which restarts every run at 0 without reading it. The channel-0
+sample of that first instant clears all four stuck bits. An apply that
+disables the block, or whose clear finds no valid tag 0, sends no such
+instant, so its disable or unlock marker clears them when it passes stage 4.
 
 Steps of a drain by the time base are counted at the block stage. Every step
 enters a 16-stage line (``step_line_q``) two cycles after its port cycle, with

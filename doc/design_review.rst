@@ -8,7 +8,7 @@ Each row gives the failing case, its severity, the fix now in
 ``doc/interface.rst`` or the design, and the test or run that covers it. A
 cover entry marked *planned* names a test that does not exist yet, and one
 marked *failing* names a test that exists but does not pass yet, so in both
-cases the fix is not yet shown to work. Rows R7 to R15 came from the tests
+cases the fix is not yet shown to work. Rows R7 to R16 came from the tests
 themselves. A case of ``tb_kgl_lane`` runs in the directed lane test
 ``kgl_lane``, and a case or segment of ``tb_kgl_merge`` or ``tb_kgl_coinc``
 in the unit test ``kgl_merge`` or ``kgl_coinc``. Every other test is named
@@ -277,6 +277,20 @@ as ``make test`` runs it.
        without a tag error, after either kind of drain.
      - ``kgl_lane_relock_lost``, ``kgl_lane_drain_lock``,
        ``kgl_lane_clear_sample`` and ``kgl_lane_clear_tag_error``
+   * - R16
+     - With ``STUCK_LIMIT`` 12, a tag error in slot 2 or 3 of the instant in
+       which channel 1's run counter reached the limit abandoned the instant,
+       yet the lane counted one in ``STUCK_EVENTS`` and showed the channel
+       stuck in ``BLK_STATUS``, because every sample updated the stuck state
+       as it passed.
+     - low
+     - Ingress holds the stuck state and the entries of channels 0 to 2
+       until channel 3 completes the instant, and the first sample after a
+       clear ends the stuck state of every channel.
+     - ``kgl_lane_stuck_abandoned`` (a tag error in each slot of the
+       instant at the limit, of the instant after an entry and of the relock
+       instant) and the assertion ``a_stuck_entry_completed`` in
+       ``kgl_lane_chk``
 
 Points that held when worked through: the history RAM slot schedule, the
 block builder's skid buffers, the link budget, two beats per single, and the

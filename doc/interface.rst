@@ -223,6 +223,21 @@ above ``STUCK_LIMIT``. Each entry into the stuck state counts one in
 ``STUCK_EVENTS``. A stuck channel never qualifies for a hit, and
 ``BLK_STATUS`` shows it.
 
+Only completed instants take part, as for ``OVERRANGE``. An instant that a
+tag error abandons, or that a clear cuts, advances no run counter, changes no
+stuck state and counts no entry, also for the channels whose samples came
+before the error. The run counters keep their values and ``BLK_STATUS`` keeps
+showing the stuck channels of the last completed instant until the next
+clear. That clear (the relock after the tag error, or the apply) restarts
+every run counter at 0 and ends the stuck state of every channel, so the
+stuck channels read 0 from the clear until a channel reaches ``STUCK_LIMIT``
+again. For example, with ``STUCK_LIMIT`` 12 and channel 1 holding its code
+from the clear at instant 0, channel 1 enters the stuck state in instant 12.
+A tag error in slot 2 of instant 12 leaves ``STUCK_EVENTS`` as it was and
+channel 1 not stuck, and after the relock channel 1 enters the stuck state in
+the 13th instant, counting one then. A tag error in instant 13 instead leaves
+the entry counted and channel 1 shown stuck until the relock.
+
 Moving-window deconvolution
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -924,6 +924,16 @@ busy and one lost in a + Heff shows busy up to the loss.
        the commit to past the apply), at lane skews 0 to 3. The stuck
        channels of ``BLK_STATUS`` must be clear after each apply, in the lane
        and in the model.
+   * - ``kgl_lane_stuck_abandoned``
+     - 1
+     - Every channel holds its code with ``STUCK_LIMIT`` 12, and a tag error
+       (a wrong tag, or valid low) falls in each slot of the instant in which
+       all four reach the limit, of the instant after those entries, and of
+       the relock instant after all four were stuck, at lane skews 0 to 3.
+       Inside the invalid gap after each error the model's ``STUCK_EVENTS``
+       must have grown by 0, 4 and 0 and its stuck channels must read 0,
+       all four and 0, and the lane's count and stuck channels must equal
+       the model's.
 
 These directed cases cover the arrival rule, the hit flags and pile-up:
 
