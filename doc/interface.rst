@@ -234,8 +234,8 @@ stuck channels read 0 from the clear until a channel reaches ``STUCK_LIMIT``
 again. For example, with ``STUCK_LIMIT`` 12 and channel 1 holding its code
 from the clear at instant 0, channel 1 enters the stuck state in instant 12.
 A tag error in slot 2 of instant 12 leaves ``STUCK_EVENTS`` as it was and
-channel 1 not stuck, and after the relock channel 1 enters the stuck state in
-the 13th instant, counting one then. A tag error in instant 13 instead leaves
+channel 1 not stuck, and channel 1 then enters the stuck state in instant 12
+after the relock, counting one there. A tag error in instant 13 instead leaves
 the entry counted and channel 1 shown stuck until the relock.
 
 Moving-window deconvolution
