@@ -8,7 +8,7 @@ Each row gives the failing case, its severity, the fix now in
 ``doc/interface.rst`` or the design, and the test or run that covers it. A
 cover entry marked *planned* names a test that does not exist yet, and one
 marked *failing* names a test that exists but does not pass yet, so in both
-cases the fix is not yet shown to work. Rows R7 to R16 came from the tests
+cases the fix is not yet shown to work. Rows R7 to R18 came from the tests
 themselves. A case of ``tb_kgl_lane`` runs in the directed lane test
 ``kgl_lane``, and a case or segment of ``tb_kgl_merge`` or ``tb_kgl_coinc``
 in the unit test ``kgl_merge`` or ``kgl_coinc``. Every other test is named
@@ -291,6 +291,28 @@ as ``make test`` runs it.
        instant at the limit, of the instant after an entry and of the relock
        instant) and the assertion ``a_stuck_entry_completed`` in
        ``kgl_lane_chk``
+   * - R17
+     - An arrival at ``a`` and a tag error in instant ``a + 1`` abandon the
+       hit as a drain loss, yet ``BLK_STATUS`` showed busy for one to four
+       cycles before unlocked. A hit lost in ``a + Heff`` showed idle, and
+       a settle whose first idle instant was abandoned showed idle, in the
+       same way. The block decides these states one instant ahead.
+     - low
+     - An abandoned instant has no state and is never shown. The lane holds
+       the state on show while a marker is among the samples of the instant
+       decided ahead, until the marker reaches the block stage. An apply
+       that sends the lane no instant also clears the stuck channels.
+     - ``kgl_lane_abandoned_display`` (every slot, lane skews 0 to 3) and
+       ``kgl_lane_clear_stuck``
+   * - R18
+     - A negative ``THRESH_c`` (bit 19 set) was compared as a large positive
+       threshold, so the channel never reached it, while the register is
+       two's complement. A block with such a threshold went idle and made
+       hits without that channel, where no instant of it can be quiet.
+     - medium
+     - The shaper sign-extends the threshold before the compare.
+     - ``kgl_top_random`` (negative thresholds drawn on several blocks of
+       seeds 1 and 2)
 
 Points that held when worked through: the history RAM slot schedule, the
 block builder's skid buffers, the link budget, two beats per single, and the
