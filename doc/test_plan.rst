@@ -384,6 +384,11 @@ Tests
      - 4, 12, 64
      - The chain test at the small corner of the parameters.
      -
+   * - ``kgl_top_sweep_mid``
+     - 8, 13, 256
+     - The chain test at 13-bit samples and merge depth 256, the values
+       between the corners that no other build takes.
+     -
    * - ``kgl_top_snapshot``
      - 16, 14, 128
      - Snapshots of every block compared with the model, with PRE from 0,
@@ -672,10 +677,10 @@ and the lines below also name the parts of features that no test runs.
      - every test (read at the end against the model), ``kgl_top_counters``
        (read in the run as well)
    * - 4 to 32 blocks, 12 to 16 bits, merge depth 64 to 512
-     - ``kgl_top_sweep_small`` (4, 12, 64), ``kgl_top_holdoff32`` and
-       ``kgl_top_late`` (32, 16, 512), ``kgl_top_reconfig`` (32, 12, 64),
-       every other test (16, 14, 128). No test builds a merge depth of 256
-       or 13- or 15-bit samples.
+     - ``kgl_top_sweep_small`` (4, 12, 64), ``kgl_top_sweep_mid`` (8, 13,
+       256), ``kgl_top_holdoff32`` and ``kgl_top_late`` (32, 16, 512),
+       ``kgl_top_reconfig`` (32, 12, 64), every other test (16, 14, 128). No
+       test builds 15-bit samples.
    * - target 1, timing and energy accuracy
      - ``kgl_top_accuracy``, ``kgl_top_chain`` (sweep bit for bit against the
        model)
@@ -1668,6 +1673,16 @@ and every run passed:
      - 115 hits bit for bit, RMS time error 0.0099 sample, largest energy
        error 0.063%
      - 115 hits bit for bit, 0.0088 sample, 0.051%
+
+Beyond the seeds of ``make test``, the top-level tests were run on further
+seeds outside CI, on commit 05737af (before the changes of review rows R16 to
+R18). All 154 runs passed: seeds 3 and 4 of every test, seeds 3 to 6 of
+``kgl_top_channels``, ``kgl_top_commit_phase``, ``kgl_top_isolation``,
+``kgl_top_overload_unsynced``, ``kgl_top_reset`` and
+``kgl_top_reset_stall``, and seeds 3 to 14 of ``kgl_top_chain``,
+``kgl_top_pairs``, ``kgl_top_static``, ``kgl_top_time``,
+``kgl_top_overload``, ``kgl_top_reconfig``, ``kgl_top_counters`` and
+``kgl_top_backlog``. Each ran with ``make build/sim/<test>/seed<N>.pass``.
 
 Formal proofs
 -------------
