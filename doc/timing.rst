@@ -787,7 +787,13 @@ of ``u_delayed``). The ``kgl_ctrl`` row of 75063d3 has the commit offer that
 opens only at a slot. The lane with the dead-time line of a drain by the time
 base (commit ed26f73), synthesized with ``SYN_SAMPLE_WIDTH=16``, has 49,900
 cells, 8,239 flops and a worst setup slack of 504.7 ps, on an input path. The
-one-gate change of the lane's lock logic in 5446d20 came after that run.
+one-gate change of the lane's lock logic in 5446d20 came after that run. The
+lane of commit e6ef8eb, with the later changes of the lane's drain display,
+tag error markers, overrange and stuck counts, abandoned instants and signed
+channel threshold, has 49,895 cells, 8,259 flops and a worst setup slack of
+500.6 ps at 16 bits, on an input path from ``ctrl_lane_cfg`` to the
+pedestal difference in ingress. Its worst register-to-register path has
+992.1 ps of slack.
 
 The worst paths on the newest commit of each unit are these.
 

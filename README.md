@@ -150,7 +150,7 @@ names an earlier commit.
 | loss counters made to count by a top-level test against the model | every one | every per-block and coincidence loss counter except `LATE_DROP`, which no legal setting can make count (`kgl_top_late` checks it stays 0 and `kgl_admit_chk` asserts it) | `make test` |
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 26 caught, 4 proved equivalent, 0 survive, 0 not run, none waived, on commit 220f668 | `make mutants` |
 | `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | aim of 30 minutes | on commit a5b553a beside a unit layout and other builds: lint 97 clean, test 110 passed and 2 failed, elab 39 clean, formal 15 of 15. The two failures were both seeds of `kgl_top_accuracy`, which ran side by side in one folder and wrote the same chain files. Each seed now has its own files, and both seeds then passed side by side. Coverage on that run: 99.7% of lines (3,124 of 3,134), 99.1% of branches (1,039 of 1,048), 58 of 58 cover points, failing only for that test. The planted faults had not finished when these figures were written | `.ci/run` |
-| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before later changes of `kgl_ctrl`, `kgl_lane` and `kgl_coinc`. On RTL equal to the current one, except a one-gate change of the lane's lock logic: `kgl_coinc` at 16 blocks +415.3 ps, `kgl_ctrl` at 16 blocks +612.0 ps, the lane at 16 bits +504.7 ps. See `doc/timing.rst` | `make synth-unit` |
+| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before later changes of `kgl_ctrl`, `kgl_lane` and `kgl_coinc`. On RTL equal to the current one: `kgl_coinc` at 16 blocks +415.3 ps, `kgl_ctrl` at 16 blocks +612.0 ps, the lane at 16 bits +500.6 ps (49,895 cells, commit e6ef8eb). See `doc/timing.rst` | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +390.1 ps, no failing endpoint, 1,173,531 cells, on commit 8f3d9ce | `make synth` |
 | routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge` (commit 7c889a0): all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit` (commit f098847): all, 0, WC +184.8 / +45.7 ps, BC +769.0 / +20.4 ps. `kgl_egress` (commit 4778814): all, 0, WC +333.9 / +35.2 ps, BC +835.6 / +10.3 ps. `kgl_blockbuild` (commit f098847): all, 0, WC +111.7 / +26.4 ps, BC +283.4 / +20.7 ps. `kgl_ctrl` (commit a0f9315, 57,636 cells): all, 0, WC +534.9 / +26.3 ps, BC +884.0 / +19.6 ps. The RTL of these five units is the current one. `kgl_lane` and `kgl_coinc` not laid out | `make pnr` |
 | routed `kgl_merge`, `kgl_egress`, `kgl_blockbuild`, `kgl_admit` and `kgl_ctrl` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it (`kgl_merge`: layout of commit 7c889a0 with the single-unit bench of 829f788; `kgl_egress`: layout of commit 4778814; `kgl_blockbuild` and `kgl_admit`: layouts of commit f098847; `kgl_ctrl`: layout of commit a0f9315) | `make pnr-reset` |
@@ -197,10 +197,12 @@ built yet.
   a slot, and meets timing at the slow corner only. The changed units meet
   it on their own (see Measured results), except the lane after its later
   changes (the step count before a tag error marker, the clear before the
-  lock check, the overrange count per instant and the display of a drain
-  after a lost lock), which has not been synthesized since. Runs on newer
-  RTL were started and stopped unfinished, either because the lane changed
-  under them or to leave memory to the layouts. Hold and the fast corner are
+  lock check, the overrange count per instant, the display of a drain after
+  a lost lock and of an abandoned instant, the stuck state per completed
+  instant and the signed channel threshold), which has not been synthesized
+  since. Runs on newer RTL were started and stopped unfinished, either
+  because the lane changed under them or to leave memory and processors to
+  the layouts. Hold and the fast corner are
   timed only in the unit layouts. The hierarchy is kept, but slang gives
   every instance a module of its own, so the 16 lanes are synthesized one by
   one rather than once.
