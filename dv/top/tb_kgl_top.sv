@@ -60,6 +60,7 @@ module tb_kgl_top #(
   `KGL_TOP_TEST(kgl_top_backlog)
   `KGL_TOP_TEST(kgl_top_holdoff32)
   `KGL_TOP_TEST(kgl_top_sweep_small)
+  `KGL_TOP_TEST(kgl_top_sweep_mid)
   `KGL_TOP_TEST(kgl_top_snapshot)
   `KGL_TOP_TEST(kgl_top_isolation)
   `KGL_TOP_TEST(kgl_top_reconfig)
