@@ -117,9 +117,8 @@ as ``make test`` runs it.
      - ``make pnr`` runs unit by unit from a 4-block configuration and
        ``make synth`` times the full chip.
      - ``make synth-unit`` for every unit, ``make synth`` of the full chip
-       and ``make pnr`` of ``kgl_merge``, ``kgl_admit``, ``kgl_egress``,
-       ``kgl_blockbuild`` and ``kgl_ctrl``. ``kgl_lane`` and ``kgl_coinc``
-       are not laid out yet
+       and ``make pnr`` of every unit but ``kgl_lane``, which is not laid
+       out yet
    * - R1
      - A pulse late in busy (38 of H = 40, m = 32, d = 4) does not extend
        busy, and the next pulse at 44 opens a hit whose pick still contains

@@ -396,6 +396,16 @@ flow alone, on a shared machine.
      - 19.6
      - 183 min
      - pass
+   * - ``kgl_coinc``
+     - 50,771
+     - all
+     - 0
+     - 187.9
+     - 24.7
+     - 744.3
+     - 21.4
+     - 168 min
+     - pass
 
 The ``kgl_egress`` row is from commit 4778814, whose egress RTL is the
 current one. The first layout of the unit (commit 7c889a0) missed hold at the
@@ -431,6 +441,15 @@ violations after the first, none after the fifth). The worst setup path at
 the slow corner runs from the input ``egress_ctrl_frame_taken`` into a
 frame-mark count capture (7 cells), and the tightest hold path at the fast
 corner is a lane event input straight into its first register (19.6 ps).
+
+The ``kgl_coinc`` row is from commit 05737af, whose coincidence RTL is the
+current one, run with ``NUM_CORES=6`` beside other builds. Its peak memory
+was 17.3 GB in detailed routing, which took 68 minutes for five iterations
+(12,077 violations after the first, none after the fifth). The worst setup
+path at the slow corner is the input ``merge_coinc_progress[52]`` into the
+input skid of the delayed window (16 cells), the same path that limits the
+unit in synthesis, and the tightest hold path at the fast corner is a
+setting input straight into its register (21.4 ps).
 
 The ``kgl_admit`` row is from commit f098847 as well, with the buffer charge
 that lasts until the release, the hold margin and the row cut, run with
@@ -1084,17 +1103,16 @@ under Running, and at 16 blocks the same path has 613.0 ps.
 Not yet run
 -----------
 
-- ``make pnr`` has passed on ``kgl_merge``, ``kgl_admit``, ``kgl_egress``,
-  ``kgl_blockbuild`` and ``kgl_ctrl`` only. ``kgl_lane`` and ``kgl_coinc``
-  have not been laid out, and ``kgl_egress`` ran before the row cut around
-  macros. At about 18 GB for the detailed routing of a unit this size, only
-  one of them can run at a time here.
+- ``make pnr`` has passed on every unit except ``kgl_lane``, which has not
+  been laid out, and ``kgl_egress`` ran before the row cut around macros. At
+  about 18 GB for the detailed routing of a unit this size, only one layout
+  can run at a time here.
 - ``make gate-test`` passed on commit f86719d (580 s). It covers one test on one seed at one build,
   and only the synthesized netlist. No routed netlist of
   ``kgl_top`` exists, because the chip is laid out unit by unit.
-- The reset check from X has run on the routed ``kgl_merge``,
-  ``kgl_egress``, ``kgl_blockbuild``, ``kgl_admit`` and ``kgl_ctrl`` only. The other units have been checked on their
-  synthesized netlists.
+- The reset check from X has run on the routed netlist of every unit except
+  ``kgl_lane``, which has been checked on its synthesized netlist of commit
+  6ec8af6 only.
 - Synthesis is timed at the slow corner only. The fast corner and hold are
   checked only in the layout runs.
 - ``kgl_blockbuild`` has not been synthesized at 32 blocks, and

@@ -152,8 +152,8 @@ names an earlier commit.
 | `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | aim of 30 minutes | on commit a5b553a beside a unit layout and other builds: lint 97 clean, test 110 passed and 2 failed, elab 39 clean, formal 15 of 15. The two failures were both seeds of `kgl_top_accuracy`, which ran side by side in one folder and wrote the same chain files. Each seed now has its own files, and both seeds then passed side by side. Coverage on that run: 99.7% of lines (3,124 of 3,134), 99.1% of branches (1,039 of 1,048), 58 of 58 cover points, failing only for that test. The planted faults had not finished when these figures were written | `.ci/run` |
 | worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before later changes of `kgl_ctrl`, `kgl_lane` and `kgl_coinc`. On RTL equal to the current one: `kgl_coinc` at 16 blocks +415.3 ps, `kgl_ctrl` at 16 blocks +612.0 ps, the lane at 16 bits +500.6 ps (49,895 cells, commit e6ef8eb). See `doc/timing.rst` | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +390.1 ps, no failing endpoint, 1,173,531 cells, on commit 8f3d9ce | `make synth` |
-| routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge` (commit 7c889a0): all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit` (commit f098847): all, 0, WC +184.8 / +45.7 ps, BC +769.0 / +20.4 ps. `kgl_egress` (commit 4778814): all, 0, WC +333.9 / +35.2 ps, BC +835.6 / +10.3 ps. `kgl_blockbuild` (commit f098847): all, 0, WC +111.7 / +26.4 ps, BC +283.4 / +20.7 ps. `kgl_ctrl` (commit a0f9315, 57,636 cells): all, 0, WC +534.9 / +26.3 ps, BC +884.0 / +19.6 ps. The RTL of these five units is the current one. `kgl_lane` and `kgl_coinc` not laid out | `make pnr` |
-| routed `kgl_merge`, `kgl_egress`, `kgl_blockbuild`, `kgl_admit` and `kgl_ctrl` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it (`kgl_merge`: layout of commit 7c889a0 with the single-unit bench of 829f788; `kgl_egress`: layout of commit 4778814; `kgl_blockbuild` and `kgl_admit`: layouts of commit f098847; `kgl_ctrl`: layout of commit a0f9315) | `make pnr-reset` |
+| routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge` (commit 7c889a0): all, 0, WC +411.9 / +19.5 ps, BC +894.9 / +19.2 ps. `kgl_admit` (commit f098847): all, 0, WC +184.8 / +45.7 ps, BC +769.0 / +20.4 ps. `kgl_egress` (commit 4778814): all, 0, WC +333.9 / +35.2 ps, BC +835.6 / +10.3 ps. `kgl_blockbuild` (commit f098847): all, 0, WC +111.7 / +26.4 ps, BC +283.4 / +20.7 ps. `kgl_ctrl` (commit a0f9315, 57,636 cells): all, 0, WC +534.9 / +26.3 ps, BC +884.0 / +19.6 ps. `kgl_coinc` (commit 05737af, 50,771 cells): all, 0, WC +187.9 / +24.7 ps, BC +744.3 / +21.4 ps. The RTL of these six units is the current one. `kgl_lane` not laid out | `make pnr` |
+| routed `kgl_merge`, `kgl_egress`, `kgl_blockbuild`, `kgl_admit`, `kgl_ctrl` and `kgl_coinc` started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it (`kgl_merge`: layout of commit 7c889a0 with the single-unit bench of 829f788; `kgl_egress`: layout of commit 4778814; `kgl_blockbuild` and `kgl_admit`: layouts of commit f098847; `kgl_ctrl`: layout of commit a0f9315; `kgl_coinc`: layout of commit 05737af) | `make pnr-reset` |
 | synthesized netlists of the seven units at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every control output known after reset | 7 of 7 pass, on commit 6ec8af6 (routed netlists of the other units not yet made) | `make pnr-reset PNR_DIR=build/syn PNR_RESET_STEM=1_2_yosys` |
 | synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every output known after reset | every output known in every cycle of reset and the 32 after it, on commit f86719d (first passed on 6ec8af6) | `make gate-reset` |
 | synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, chain test of that size (`kgl_top_sweep_small`) on seed 1 in Verilator | passes one top-level test | passes in full, same stream as the RTL run (59 singles, 22 prompt, 7 frame marks), 580 s wall time, on commit f86719d (first passed on the RTL of 4778814) | `make gate-test` |
@@ -206,13 +206,12 @@ built yet.
   timed only in the unit layouts. The hierarchy is kept, but slang gives
   every instance a module of its own, so the 16 lanes are synthesized one by
   one rather than once.
-- `make pnr` has passed on `kgl_merge`, `kgl_admit`, `kgl_egress`,
-  `kgl_blockbuild` and `kgl_ctrl` only. `kgl_lane` and `kgl_coinc` (each
-  past 40,000 cells even at the reduced build) have not been laid out. Runs
-  of both were started and stopped before detailed routing: the lane because
-  its RTL changed while it ran, and `kgl_coinc` to keep memory for
-  `kgl_ctrl`, whose detailed routing alone took 17.3 GB, so two such layouts
-  cannot run side by side in 23 GB of memory. The `kgl_merge` layout ran
+- `make pnr` has passed on every unit except `kgl_lane` (past 40,000 cells
+  even at the reduced build), which has not been laid out. Two runs of it
+  were started and stopped before detailed routing because its RTL changed
+  while they ran. The detailed routing of `kgl_ctrl` and of `kgl_coinc` each
+  took 17.3 GB, so two such layouts cannot run side by side in 23 GB of
+  memory, and the units are laid out one at a time. The `kgl_merge` layout ran
   without the 20 ps hold margin that `syn/config.mk` now sets, and the
   `kgl_egress` layout with rows cut 2 um around its macros rather than the
   3 um that `syn/config.mk` now sets (see `doc/timing.rst`).
@@ -221,10 +220,9 @@ built yet.
   gates from the cells' Liberty functions, with no timing, and the checkers
   that bind into the units, the block builder's model comparison among
   them, are left out (see `doc/timing.rst`). The reset-from-X check has run
-  on the routed `kgl_merge`, `kgl_egress`, `kgl_blockbuild`, `kgl_admit` and
-  `kgl_ctrl` only, and on the synthesized netlists of the other units
-  (commit 6ec8af6, before the lane and buffer changes) and of `kgl_top`
-  (commit f86719d).
+  on the routed netlist of every unit except `kgl_lane`, on the synthesized
+  lane of commit 6ec8af6 (before its later changes) and on the synthesized
+  `kgl_top` of commit f86719d.
 - Eight coverage exclusions stand for branches that end in `return`, which
   Verilator 5.052 never counts (`dv/tests/cases/verilator_return_coverage.sv`).
 - `kgl_top_reconfig` commits while block 5's singles wait in the buffer,
