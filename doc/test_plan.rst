@@ -385,9 +385,11 @@ Tests
      - The chain test at the small corner of the parameters.
      -
    * - ``kgl_top_sweep_mid``
-     - 8, 13, 256
+     - 16, 13, 256
      - The chain test at 13-bit samples and merge depth 256, the values
-       between the corners that no other build takes.
+       between the corners that no other build takes. It runs at 16 blocks
+       because at 8 blocks the C++ of the Verilator build came to two files
+       of about 100 MB each, which took over half an hour to compile.
      -
    * - ``kgl_top_snapshot``
      - 16, 14, 128
@@ -677,7 +679,7 @@ and the lines below also name the parts of features that no test runs.
      - every test (read at the end against the model), ``kgl_top_counters``
        (read in the run as well)
    * - 4 to 32 blocks, 12 to 16 bits, merge depth 64 to 512
-     - ``kgl_top_sweep_small`` (4, 12, 64), ``kgl_top_sweep_mid`` (8, 13,
+     - ``kgl_top_sweep_small`` (4, 12, 64), ``kgl_top_sweep_mid`` (16, 13,
        256), ``kgl_top_holdoff32`` and ``kgl_top_late`` (32, 16, 512),
        ``kgl_top_reconfig`` (32, 12, 64), every other test (16, 14, 128). No
        test builds 15-bit samples.
