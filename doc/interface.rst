@@ -686,10 +686,33 @@ list and snapshots, so coincidences are never displaced by lower classes.
 Otherwise a deficit round robin visits the four classes in the order above.
 A visited class with a packet adds its quantum (``QUANTUM_*``, beats) to its
 deficit and sends packets while the deficit covers the next packet's length.
-A class found empty has its deficit cleared. Inside the singles list and the
-snapshot class, a second deficit round robin visits the blocks in index order
-with the quantum ``8 * weight`` beats (a weight of 0 counts as 1, and a
-class quantum of 0 counts as 1).
+A class found empty has its deficit cleared. A class quantum of 0 counts as
+1, and so does a block weight of 0 in the two rules below.
+
+Inside the singles list the blocks take turns in cycles of rounds. Round
+``r`` visits, in index order, every block whose weight is at least ``r``, and
+a visit takes one single. The egress takes a single whenever its choice queue
+has room and any block has one waiting, and it takes it from the first visit,
+counted on from the last take, whose block has a single waiting at that
+moment. After the last visit of round ``r`` that can take, the next round is
+``r + 1`` if a block with a waiting single has a weight above ``r``, and round
+1 otherwise. A reset starts the rotation at block 0 of round 1. For example, with weights 1, 3 and 2 on blocks 0, 1 and 2 and
+every queue backlogged, the blocks are served 0, 1, 2, 1, 2, 1, 0, 1, 2 and so
+on. A backlogged block of weight ``w`` therefore receives ``w`` singles in
+every cycle of rounds. While a block has a single waiting, the other blocks
+are given at most the sum of their weights in singles before it is served.
+
+Inside the snapshot class a deficit round robin serves the blocks in rounds
+with the quantum ``8 * weight`` beats. At the start of a round every block
+with a snapshot waiting adds its quantum to its deficit. A block whose
+deficit covers its next packet (1 + words beats) sends it and its deficit
+drops by the length. Such blocks are served in index order from the block
+served last. A block has one packet at a time between the scheduler and its
+packet buffer, so a block whose packet is still being sent is passed over
+until it shows the next one. A round ends when no block can send and no block
+that is still sending holds 33 beats of deficit or more. A block with no
+snapshot waiting has its deficit cleared. A backlogged block of weight ``w``
+therefore receives ``8 * w`` beats in every round, within one packet.
 
 These rules pick each packet when the egress decides it, which can be several
 packets before it starts on ``m_axis``. After a stall the packets decided

@@ -1,8 +1,10 @@
 // Block scheduler of the singles-list class.
-// A deficit round robin over the blocks in index order. Every single is two
-// beats and a quantum of 8 * weight beats is even, so a visit simply sends up
-// to 4 * weight singles and never carries a deficit into the next round. The
-// chosen blocks wait in a two-entry queue for the class scheduler.
+// Blocks take turns in cycles of rounds. Round r visits, in index order, the
+// blocks whose weight is at least r and takes one single from each that has
+// one waiting. We search the rest of this round, round r + 1 and round 1 side
+// by side, so a single is taken in every cycle in which the output queue has
+// room and some block has one. The chosen blocks wait in a two-entry queue for
+// the class scheduler.
 module kgl_egress_singles_sched
   import kgl_pkg::*;
 #(
@@ -26,66 +28,97 @@ module kgl_egress_singles_sched
     input  logic               head_take
 );
 
-  localparam int unsigned SENDS_W = WEIGHT_W + 2;
-  localparam logic [INDEX_W-1:0] LAST_BLOCK = INDEX_W'(NUM_BLOCKS - 1);
+  localparam int unsigned NEXT_W = INDEX_W + 1;
+  localparam logic [WEIGHT_W-1:0] FIRST_ROUND = WEIGHT_W'(1);
 
-  // The pointer is loaded from a one-hot pick of every block. Yosys would take
-  // it for a state machine and walk all those inputs, so FSM extraction is off.
-  (* fsm_encoding = "none" *)
-  logic [   INDEX_W-1:0] pointer_q;
-  logic                  visiting_q;
-  logic [   SENDS_W-1:0] sends_left_q;
+  // Round and the next block to visit in it
+  logic [WEIGHT_W-1:0] round_q;
+  logic [NEXT_W-1:0] next_q;
 
-  logic [NUM_BLOCKS-1:0] available;
-  logic                  pick_found;
-  logic [   INDEX_W-1:0] pick_index;
-  logic                  step;
-  logic                  send;
-  logic [   INDEX_W-1:0] block;
-  logic [   SENDS_W-1:0] sends_left;
-  logic [  WEIGHT_W-1:0] block_weight;
-  logic                  stay;
-  logic [   INDEX_W-1:0] block_after;
-  logic                  queue_ready;
+  logic [NUM_BLOCKS-1:0] waiting;
+  logic [NUM_BLOCKS-1:0] in_round;
+  logic [NUM_BLOCKS-1:0] above_round;
+  logic [NUM_BLOCKS-1:0] not_visited;
+  logic [NUM_BLOCKS-1:0] this_request;
+  logic [NUM_BLOCKS-1:0] next_request;
 
   always_comb begin
     for (int b = 0; b < int'(NUM_BLOCKS); b++) begin
-      available[b] = unclaimed[b] != '0;
+      logic [WEIGHT_W-1:0] block_weight;
+      block_weight   = (weight[b] == '0) ? FIRST_ROUND : weight[b];
+      waiting[b]     = unclaimed[b] != '0;
+      in_round[b]    = block_weight >= round_q;
+      above_round[b] = block_weight > round_q;
+      not_visited[b] = NEXT_W'(b) >= next_q;
     end
   end
 
+  assign this_request = waiting & in_round & not_visited;
+  assign next_request = waiting & above_round;
+
+  // Three searches from block 0
+  logic               this_found;
+  logic [INDEX_W-1:0] this_index;
+  logic               next_found;
+  logic [INDEX_W-1:0] next_index;
+  logic               any_waiting;
+  logic [INDEX_W-1:0] first_index;
+
   kgl_egress_pick #(
       .N(NUM_BLOCKS)
-  ) u_pick (
-      .request(available),
-      .start  (pointer_q),
-      .found  (pick_found),
-      .index  (pick_index)
+  ) u_pick_this (
+      .request(this_request),
+      .start  ('0),
+      .found  (this_found),
+      .index  (this_index)
   );
 
-  // Visit step
-  assign step = queue_ready;
-  assign block = visiting_q ? pointer_q : pick_index;
-  assign block_weight = (weight[block] == '0) ? WEIGHT_W'(1) : weight[block];
-  assign sends_left = visiting_q ? sends_left_q : {block_weight, 2'b00};
-  assign send = step && (visiting_q ? available[pointer_q] : pick_found);
-  assign stay = (sends_left > SENDS_W'(1)) && (unclaimed[block] > QUEUE_COUNT_W'(1));
-  assign block_after = (block == LAST_BLOCK) ? '0 : block + 1'b1;
+  kgl_egress_pick #(
+      .N(NUM_BLOCKS)
+  ) u_pick_next (
+      .request(next_request),
+      .start  ('0),
+      .found  (next_found),
+      .index  (next_index)
+  );
+
+  kgl_egress_pick #(
+      .N(NUM_BLOCKS)
+  ) u_pick_first (
+      .request(waiting),
+      .start  ('0),
+      .found  (any_waiting),
+      .index  (first_index)
+  );
+
+  // Take
+  logic                queue_ready;
+  logic                send;
+  logic [ INDEX_W-1:0] block;
+  logic [WEIGHT_W-1:0] block_round;
+
+  always_comb begin
+    if (this_found) begin
+      block       = this_index;
+      block_round = round_q;
+    end else if (next_found) begin
+      block       = next_index;
+      block_round = round_q + 1'b1;
+    end else begin
+      block       = first_index;
+      block_round = FIRST_ROUND;
+    end
+  end
+
+  assign send = queue_ready && any_waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pointer_q    <= '0;
-      visiting_q   <= 1'b0;
-      sends_left_q <= '0;
-    end else if (step) begin
-      if (send && stay) begin
-        pointer_q    <= block;
-        visiting_q   <= 1'b1;
-        sends_left_q <= sends_left - 1'b1;
-      end else if (send || visiting_q) begin
-        pointer_q  <= block_after;
-        visiting_q <= 1'b0;
-      end
+      round_q <= FIRST_ROUND;
+      next_q  <= '0;
+    end else if (send) begin
+      round_q <= block_round;
+      next_q  <= NEXT_W'(block) + 1'b1;
     end
   end
 

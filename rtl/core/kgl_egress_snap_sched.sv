@@ -5,7 +5,7 @@
 // the last one served. A lane shows only its oldest descriptor, so a block is
 // in flight from the choice of its packet until two cycles after the issuer
 // has read the last word. A block in flight keeps its deficit and is passed
-// over, which keeps the link busy with other blocks in the meantime.
+// over, and it holds the round open while its deficit could cover a packet.
 module kgl_egress_snap_sched
   import kgl_pkg::*;
 #(
@@ -33,10 +33,10 @@ module kgl_egress_snap_sched
     input  logic                                 head_take
 );
 
+  // A deficit never exceeds a quantum plus 32 beats, 2,072 at weight 255
   localparam int unsigned DEFICIT_W = 12;
   localparam int unsigned SNAP_WORDS_MAX = 32;
-  localparam logic [DEFICIT_W-1:0] DEFICIT_MAX = '1;
-  localparam logic [DEFICIT_W-1:0] BEHIND_MARGIN = DEFICIT_W'(SNAP_WORDS_MAX + 1);
+  localparam logic [DEFICIT_W-1:0] LONGEST_PACKET = DEFICIT_W'(SNAP_WORDS_MAX + 1);
 
   typedef struct packed {
     logic [INDEX_W-1:0]         block;
@@ -74,11 +74,9 @@ module kgl_egress_snap_sched
   logic [NUM_BLOCKS-1:0]                eligible;
   logic [NUM_BLOCKS-1:0][DEFICIT_W-1:0] deficit_refill;
   logic [NUM_BLOCKS-1:0][DEFICIT_W-1:0] deficit_spent;
-  logic [NUM_BLOCKS-1:0]                behind;
+  logic [NUM_BLOCKS-1:0]                holding;
   logic                                 pick_found;
   logic [   INDEX_W-1:0]                pick_index;
-  logic                                 behind_found;
-  logic [   INDEX_W-1:0]                behind_index;
   logic                                 queue_ready;
   logic                                 send;
   logic                                 new_round;
@@ -88,15 +86,13 @@ module kgl_egress_snap_sched
   always_comb begin
     for (int b = 0; b < int'(NUM_BLOCKS); b++) begin
       logic [WEIGHT_W-1:0] block_weight;
-      logic [ DEFICIT_W:0] refill_sum;
       block_weight = (weight[b] == '0) ? WEIGHT_W'(1) : weight[b];
-      refill_sum = deficit_q[b] + (DEFICIT_W + 1)'({block_weight, 3'b000});
-      deficit_refill[b] = refill_sum[DEFICIT_W] ? DEFICIT_MAX : refill_sum[DEFICIT_W-1:0];
+      deficit_refill[b] = deficit_q[b] + DEFICIT_W'({block_weight, 3'b000});
       deficit_spent[b] = deficit_q[b] - DEFICIT_W'(lane_length_q[b]);
       known_empty[b] = !lane_valid_q[b] && !in_flight_q[b];
       eligible[b]       = lane_valid_q[b] && !in_flight_q[b] &&
                           deficit_q[b] >= DEFICIT_W'(lane_length_q[b]);
-      behind[b] = eligible[b] && deficit_q[b] >= DEFICIT_W'({block_weight, 3'b000}) + BEHIND_MARGIN;
+      holding[b] = in_flight_q[b] && deficit_q[b] >= LONGEST_PACKET;
     end
   end
 
@@ -109,26 +105,19 @@ module kgl_egress_snap_sched
       .index  (pick_index)
   );
 
-  // A block that carries more than a round of deficit fell behind while its
-  // packets were in flight, so it goes ahead of the normal rotation.
-  kgl_egress_pick #(
-      .N(NUM_BLOCKS)
-  ) u_pick_behind (
-      .request(behind),
-      .start  (pointer_q),
-      .found  (behind_found),
-      .index  (behind_index)
-  );
+  assign block = pick_index;
+  assign send = queue_ready && pick_found;
 
-  assign block     = behind_found ? behind_index : pick_index;
-  assign send      = queue_ready && pick_found;
-  // A round ends when a block shows a packet that its deficit does not cover
-  assign new_round = queue_ready && !pick_found && (lane_valid_q & ~in_flight_q) != '0;
+  // A round ends when a block shows a packet that its deficit does not cover.
+  // A block in flight with a packet's worth of deficit waits for its next
+  // descriptor instead, or a heavy block would lose a quantum to every packet.
+  assign new_round = queue_ready && !pick_found && (lane_valid_q & ~in_flight_q) != '0 &&
+                     holding == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer_q <= '0;
-    end else if (send && !behind_found) begin
+    end else if (send) begin
       pointer_q <= block;
     end
   end
