@@ -283,7 +283,8 @@ $(BUILD)/formal/%.pass: dv/formal/%.sby FORCE
 # Planted faults from dv/mutants/mutants.tsv, each on a copy of the tree. Only
 # the rows whose test passes on the product run in CI; the others wait for it.
 MUTANT_TESTS ?= kgl_fifo kgl_skid kgl_rr_arb kgl_ram_1r1w kgl_ram_1rw kgl_reset_sync \
-  kgl_merge kgl_coinc kgl_lane kgl_top_reset kgl_top_chain kgl_top_snapshot kgl_top_counters
+  kgl_merge kgl_coinc kgl_egress_singles_sched kgl_lane kgl_top_reset kgl_top_chain \
+  kgl_top_snapshot kgl_top_counters
 
 # Survivors listed in the README, waived or waiting for a new test
 MUTANT_KNOWN ?=

@@ -102,13 +102,50 @@ can then idle between packets.
 Singles-list blocks
 ~~~~~~~~~~~~~~~~~~~
 
-The singles block scheduler visits the blocks in index order, skipping empty
-ones. Every single is two beats and the quantum ``8 * weight`` beats is even,
-so a visit simply claims up to ``4 * weight`` singles (weight 0 counts as 1)
-and no deficit is carried from one round to the next. A visit ends early when
-the block's queue runs empty. The claimed blocks wait in a two-entry queue for
-the class scheduler. Because a block queue holds 8 singles, a block can only
-use a weight above 2 while its queue is refilled during its own visit.
+The singles block scheduler serves the blocks in cycles of rounds. Round
+``r`` visits, in index order, every block whose weight is at least ``r``
+(weight 0 counts as 1) and takes one single at each visit, so a backlogged
+block of weight ``w`` gets ``w`` singles in every cycle of rounds. With
+weights 1, 3 and 2 on blocks 0, 1 and 2 the order is 0, 1, 2, then 1, 2, then
+1, and over again. Two registers hold the position:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Holds
+     - Reset
+   * - ``round_q``
+     - the current round ``r``
+     - 1
+   * - ``next_q``
+     - the index of the next block to visit in this round, ``NUM_BLOCKS``
+       once the round is done
+     - 0
+
+Three ``kgl_egress_pick`` searches from block 0 run side by side in every
+cycle:
+
+#. the rest of this round: blocks at or above ``next_q`` with a single
+   waiting and a weight of at least ``round_q``,
+#. round ``r + 1``: blocks with a single waiting and a weight above
+   ``round_q``,
+#. round 1: every block with a single waiting.
+
+The first search that finds a block supplies the take, and ``round_q`` and
+``next_q`` are loaded with that search's round and the block index plus one.
+The last search finds any waiting block, so a single is taken in every cycle
+in which the two-entry choice queue has room and some block has one waiting.
+When the rest of round ``r`` has nothing to take and no waiting block has a
+weight above ``r``, the next take starts round 1 at once, so a block with
+nothing waiting is never visited. The chosen blocks wait in the choice queue
+for the class scheduler.
+
+Counted from any point of a cycle of rounds, another block of weight ``w`` is
+visited at most ``w`` times before a waiting block's next visit. A waiting
+single is therefore taken after at most the sum of the other weights in
+takes. Because every visit takes one single, a block's share does not depend
+on how many singles its 8-entry queue holds when it is visited.
 
 Snapshot blocks
 ~~~~~~~~~~~~~~~
@@ -117,25 +154,36 @@ A lane shows only its oldest descriptor, and the descriptor is popped when
 the issuer reads the last word of the packet. A block whose packet has been
 chosen is therefore *in flight* until two cycles after that pop, when the
 lane shows its next descriptor or none. The scheduler runs the deficit round
-robin in rounds so that an in-flight block does not hold up the others:
+robin in rounds:
 
 * A block is *eligible* when it shows a descriptor, is not in flight and its
   deficit covers ``1 + length``. Eligible blocks are served one packet at a
-  time in index order, starting from the block served last.
-* When no block is eligible but some block shows a descriptor, a new round
-  starts and every block that is not empty gets ``8 * weight`` beats (weight 0
-  counts as 1). Deficits saturate at 4,095.
+  time in index order, starting from the block served last, and each packet
+  lowers the deficit by its length.
+* A block in flight whose deficit is 33 beats or more is *holding*. It could
+  still pay for the longest packet (1 + 32 words) once its next descriptor
+  shows.
+* A new round starts when no block is eligible, some block not in flight
+  shows a descriptor, and no block is holding. Every block that is not empty
+  then adds ``8 * weight`` beats to its deficit (weight 0 counts as 1).
 * An empty block (no descriptor and not in flight) has its deficit cleared.
-* A block whose deficit is at least one quantum plus 33 beats has fallen
-  behind while its packets were in flight. It is served ahead of the
-  rotation.
 
-The last rule is what keeps heavy weights exact. A block can have only one
-packet between the scheduler and the lane, so without it a block with a large
-weight sends one packet per pass over the eligible blocks and loses its
-share. A single block can still not take more than about one packet in every
-five that pass through the issuer, which is far above the largest share of
-the fair-sharing target.
+The hold keeps heavy weights exact. A block has only one packet between the
+scheduler and its lane, so without the hold the other blocks would use up
+their deficits and start a new round while a heavy block was between two of
+its packets. The heavy block would then send about one packet per round, and
+its unspent deficit would pile up. With the hold, a round starts only when
+every block that is not empty has less than 33 beats left. A block that shows
+a descriptor cannot cover it, so it has at most 32 beats, and a block in
+flight is not holding. After the refill a deficit is therefore at most
+``8 * weight + 32``, 2,072 at weight 255, which fits the 12-bit register. The
+deficits need no saturation, and no block can fall a round behind, so no
+block has to be served ahead of the rotation.
+
+While a block holds the round, the blocks without deficit wait for it. In the
+few cycles until the holding block shows its next descriptor, the snapshot
+class can have no packet ready, and the class scheduler then serves the
+other classes.
 
 Packets and beats
 ^^^^^^^^^^^^^^^^^
@@ -254,9 +302,22 @@ Assertions
        ``a_single_drop_only_full``
    * - singles queues in range, no read of an empty queue
      - ``a_singles_range``, ``a_singles_no_underflow``
+   * - a single is taken in every cycle in which the choice queue has room
+       and a block has an unclaimed single, and only from such a block
+     - ``a_singles_take_work_conserving``, ``a_singles_take_waiting``
+   * - while a block has an unclaimed single, the takes of the other blocks
+       before it is taken are at most the sum of their weights (0 counts as
+       1), counted from the cycle its count became nonzero, after its last
+       take or after the last weight change
+     - ``a_singles_service_bound``
+   * - a snapshot deficit is at most 8 x weight + 32 beats (after a weight
+       change the larger weight applies until the deficit is down to 32
+       beats), and no round starts while a block in flight holds 33 beats or
+       more
+     - ``a_snap_deficit_bound``, ``a_snap_round_held``
    * - snapshot reads and pops only of a shown descriptor, one block at a
        time, pop with the last read
-     - ``a_snap_*``
+     - ``a_snap_read_*``, ``a_snap_pop_*``
    * - frame reads and taken only while a mark is offered
      - ``a_frame_*``
    * - the beat buffer never receives a beat while full

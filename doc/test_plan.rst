@@ -1075,6 +1075,11 @@ Cover points
      - ``kgl_top_reconfig``
    * - block flooded at 20 M pulses/s
      - ``kgl_top_isolation``
+   * - singles list advanced to round ``r + 1``, returned to round 1, and a
+       take at weight 255 in a round above 200
+     - ``kgl_egress_singles_sched``, ``kgl_top_list_shares``
+   * - snapshot round held by a block in flight
+     - ``kgl_top_snapshot``
 
 Coverage
 --------
@@ -1303,6 +1308,19 @@ coverage run hit the property.
    * - ``kgl_lane_cov.c_no_time``
      - hit without a CFT time
      - ``kgl_lane``, ``kgl_top_isolation`` and 1 more
+   * - ``kgl_egress_singles_sched_cov.c_singles_round_next``
+     - singles-list take that advances to round ``r + 1``
+     - ``kgl_egress_singles_sched``, ``kgl_top_list_shares``
+   * - ``kgl_egress_singles_sched_cov.c_singles_round_first``
+     - singles-list take that returns to round 1 from a later round
+     - ``kgl_egress_singles_sched``, ``kgl_top_list_shares``
+   * - ``kgl_egress_singles_sched_cov.c_singles_heaviest_late``
+     - singles-list take of a block at weight 255 in a round above 200
+     - ``kgl_egress_singles_sched``, ``kgl_top_list_shares``
+   * - ``kgl_egress_snap_sched_cov.c_snap_round_held``
+     - snapshot round due but held by a block in flight with 33 beats of
+       deficit or more
+     - ``kgl_top_list_shares``, ``kgl_top_snapshot``
 
 
 Measured coverage
@@ -1809,6 +1827,15 @@ a few minutes.
        nothing is sent that was not decided
      - bounded, 16
      - passed
+   * - ``kgl_egress_singles``
+     - ``kgl_egress_singles_sched``, 4 blocks
+     - a take only of a block with a single waiting, and in every cycle in
+       which the choice queue has room and a block has one waiting, and while
+       a block waits, the other blocks are taken at most the sum of their
+       weights (0 counts as 1) before it, with weights that change at any
+       cycle and restart the count
+     - k-induction, 2
+     - proved
 
 The results above come from one ``make formal`` with two jobs on a shared
 machine under heavy load (a load average near 27 on 8 cores). It took 16
@@ -1829,13 +1856,26 @@ as A. In simulation, ``tb_kgl_coinc`` with the first of these stops on
 ``a_record_policy``, and with a window that drops the pairs whose A is in
 block 1 without counting them it stops on ``a_pairs_complete``.
 
-The egress is proved in three parts. The whole unit at 4 blocks reached only
+The egress is proved in four parts. The whole unit at 4 blocks reached only
 12 cycles in four minutes, too few to see two packets leave. The queue proof
 shows that a queue is urgent exactly when it holds unsent records at or above
 ``HIGH_WATER``, and the scheduler proof shows that an urgent queue is never
 passed by a lower class, which together give the rule of the Classes and
 scheduling section of the specification. The issuer proof then covers the
-stream rules for any order of decisions.
+stream rules for any order of decisions, and the singles-list proof the
+block rule of that class.
+
+The singles-list proof is not part of that run. Run on its own on a loaded
+machine (load average near 15), it took about three minutes. Its weights are
+free in every cycle over the whole range of 0 to 255. The wrapper counts, for
+every pair of blocks, the takes of one block while the other waits, and
+``a_service_due`` bounds that count plus the takes that the round rule still
+allows before the waiting block's visit by the weight of the first block.
+This per-pair bound is what makes the induction close, and the bound of the
+specification is its sum. Two planted faults fail the proof: a search of the
+current round that ignores ``next_q`` and a take of round ``r + 1`` that keeps
+the round. For each, a bounded run of 14 cycles from reset gives a trace in
+which ``a_service_due`` fails.
 
 The buffer proof runs at 4 entries, below the legal ``MERGE_DEPTH`` of 64,
 because entries are reused only after all of them have been taken once. At 64
@@ -1921,4 +1961,5 @@ The checkers carry these properties as concurrent assertions:
    * - ``kgl_egress_chk``
      - ``a_prompt_record`` and ``a_delayed_record`` (every coincidence
        packet carries the next accepted record, beat for beat),
-       ``a_coinc_not_displaced``
+       ``a_coinc_not_displaced``, ``a_singles_service_bound``,
+       ``a_singles_take_waiting``, ``a_singles_take_work_conserving``

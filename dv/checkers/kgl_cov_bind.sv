@@ -123,3 +123,27 @@ bind kgl_coinc kgl_coinc_cov u_kgl_coinc_cov (
     .line_full        (u_kgl_coinc_chk.line_full),
     .line_oldest      (u_kgl_coinc_chk.line_oldest)
 );
+
+bind kgl_egress_singles_sched kgl_egress_singles_sched_cov #(
+    .NUM_BLOCKS(NUM_BLOCKS)
+) u_kgl_egress_singles_sched_cov (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .weight     (weight),
+    .send       (send),
+    .block      (block),
+    .round_q    (round_q),
+    .block_round(block_round)
+);
+
+bind kgl_egress_snap_sched kgl_egress_snap_sched_cov #(
+    .NUM_BLOCKS(NUM_BLOCKS)
+) u_kgl_egress_snap_sched_cov (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .queue_ready (queue_ready),
+    .pick_found  (pick_found),
+    .lane_valid_q(lane_valid_q),
+    .in_flight_q (in_flight_q),
+    .holding     (holding)
+);

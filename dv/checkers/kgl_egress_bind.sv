@@ -10,6 +10,7 @@ bind kgl_egress kgl_egress_chk #(
     .coinc_egress_delayed_valid    (coinc_egress_delayed_valid),
     .coinc_egress_delayed          (coinc_egress_delayed),
     .egress_coinc_delayed_ready    (egress_coinc_delayed_ready),
+    .ctrl_egress_share_cfg         (ctrl_egress_share_cfg),
     .ctrl_egress_singles_enable    (ctrl_egress_singles_enable),
     .egress_ctrl_singles_drop      (egress_ctrl_singles_drop),
     .egress_ctrl_singles_drop_block(egress_ctrl_singles_drop_block),
@@ -35,5 +36,11 @@ bind kgl_egress kgl_egress_chk #(
     .singles_read                  (singles_read),
     .singles_read_block            (singles_read_block),
     .beat_push                     (u_issue.format_valid_q),
-    .beat_ready                    (u_issue.beat_ready)
+    .beat_ready                    (u_issue.beat_ready),
+    .singles_claim                 (singles_claim),
+    .singles_claim_block           (singles_claim_block),
+    .singles_choice_ready          (u_singles_sched.queue_ready),
+    .snap_choice                   (u_snap_sched.send),
+    .snap_choice_block             (u_snap_sched.block),
+    .snap_deficit                  (u_snap_sched.deficit_q)
 );

@@ -8,31 +8,33 @@ module kgl_egress_chk
     parameter  int unsigned BEAT_BUFFER       = 8,
     localparam int unsigned COINC_COUNT_W     = $clog2(COINC_QUEUE_DEPTH + 1),
     localparam int unsigned SINGLES_COUNT_W   = $clog2(SINGLES_DEPTH + 1),
-    localparam int unsigned INDEX_W           = $clog2(NUM_BLOCKS)
+    localparam int unsigned INDEX_W           = $clog2(NUM_BLOCKS),
+    localparam int unsigned DEFICIT_W         = 12
 ) (
     input logic clk,
     input logic rst_n,
 
     // Ports
-    input logic                        coinc_egress_prompt_valid,
-    input kgl_coinc_t                  coinc_egress_prompt,
-    input logic                        egress_coinc_prompt_ready,
-    input logic                        coinc_egress_delayed_valid,
-    input kgl_coinc_t                  coinc_egress_delayed,
-    input logic                        egress_coinc_delayed_ready,
-    input logic       [NUM_BLOCKS-1:0] ctrl_egress_singles_enable,
-    input logic                        egress_ctrl_singles_drop,
-    input logic       [   BLOCK_W-1:0] egress_ctrl_singles_drop_block,
-    input logic       [NUM_BLOCKS-1:0] lane_egress_snap_valid,
-    input logic       [NUM_BLOCKS-1:0] egress_lane_snap_pop,
-    input logic       [NUM_BLOCKS-1:0] egress_lane_snap_read,
-    input logic                        ctrl_egress_frame_valid,
-    input logic                        egress_ctrl_frame_taken,
-    input logic                        egress_ctrl_frame_read,
-    input logic       [          63:0] m_axis_tdata,
-    input logic                        m_axis_tvalid,
-    input logic                        m_axis_tlast,
-    input logic                        m_axis_tready,
+    input logic                                  coinc_egress_prompt_valid,
+    input kgl_coinc_t                            coinc_egress_prompt,
+    input logic                                  egress_coinc_prompt_ready,
+    input logic                                  coinc_egress_delayed_valid,
+    input kgl_coinc_t                            coinc_egress_delayed,
+    input logic                                  egress_coinc_delayed_ready,
+    input kgl_block_share_cfg_t [NUM_BLOCKS-1:0] ctrl_egress_share_cfg,
+    input logic                 [NUM_BLOCKS-1:0] ctrl_egress_singles_enable,
+    input logic                                  egress_ctrl_singles_drop,
+    input logic                 [   BLOCK_W-1:0] egress_ctrl_singles_drop_block,
+    input logic                 [NUM_BLOCKS-1:0] lane_egress_snap_valid,
+    input logic                 [NUM_BLOCKS-1:0] egress_lane_snap_pop,
+    input logic                 [NUM_BLOCKS-1:0] egress_lane_snap_read,
+    input logic                                  ctrl_egress_frame_valid,
+    input logic                                  egress_ctrl_frame_taken,
+    input logic                                  egress_ctrl_frame_read,
+    input logic                 [          63:0] m_axis_tdata,
+    input logic                                  m_axis_tvalid,
+    input logic                                  m_axis_tlast,
+    input logic                                  m_axis_tready,
 
     // Internal state
     input logic [COINC_COUNT_W-1:0]                      prompt_occupancy,
@@ -47,7 +49,15 @@ module kgl_egress_chk
     input logic                                          singles_read,
     input logic [      INDEX_W-1:0]                      singles_read_block,
     input logic                                          beat_push,
-    input logic                                          beat_ready
+    input logic                                          beat_ready,
+
+    // Block schedulers
+    input logic                                 singles_claim,
+    input logic [   INDEX_W-1:0]                singles_claim_block,
+    input logic                                 singles_choice_ready,
+    input logic                                 snap_choice,
+    input logic [   INDEX_W-1:0]                snap_choice_block,
+    input logic [NUM_BLOCKS-1:0][DEFICIT_W-1:0] snap_deficit
 );
 
   localparam logic [7:0] FRAME_LENGTH = 8'(2 + 2 * NUM_BLOCKS);
@@ -412,5 +422,150 @@ module kgl_egress_chk
   // The beat buffer never sees a push while full
   a_beat_buffer_room :
   assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_ready);
+
+  // Singles-list takes: whenever the choice queue has room and a block has an
+  // unclaimed single, and only from such a block
+  logic [NUM_BLOCKS-1:0] singles_waiting;
+
+  always_comb begin
+    for (int b = 0; b < int'(NUM_BLOCKS); b++) begin
+      singles_waiting[b] = singles_unclaimed[b] != '0;
+    end
+  end
+
+  a_singles_take_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      singles_claim == (singles_choice_ready && singles_waiting != '0));
+  a_singles_take_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      singles_claim |-> 32'(singles_claim_block) < NUM_BLOCKS &&
+      singles_waiting[singles_claim_block]);
+
+  // Singles-list service bound. While a block has an unclaimed single, we count
+  // the takes of the other blocks until it is taken. A weight change restarts
+  // every count, because the bound holds from any round once weights are steady.
+  localparam int unsigned SHARE_W = WEIGHT_W + INDEX_W + 1;
+
+  logic [NUM_BLOCKS-1:0][WEIGHT_W-1:0] singles_weight;
+  logic [NUM_BLOCKS-1:0][WEIGHT_W-1:0] singles_weight_last_q;
+  logic [NUM_BLOCKS-1:0][WEIGHT_W-1:0] singles_share;
+  logic [   SHARE_W-1:0]               singles_share_sum;
+  logic                                singles_weight_changed;
+  logic [NUM_BLOCKS-1:0][ SHARE_W-1:0] singles_passed;
+  logic [NUM_BLOCKS-1:0][ SHARE_W-1:0] singles_passed_q;
+
+  always_comb begin
+    singles_share_sum = '0;
+    for (int b = 0; b < int'(NUM_BLOCKS); b++) begin
+      singles_weight[b] = ctrl_egress_share_cfg[b].singles_weight;
+      singles_share[b]  = (singles_weight[b] == '0) ? WEIGHT_W'(1) : singles_weight[b];
+      singles_share_sum = singles_share_sum + SHARE_W'(singles_share[b]);
+    end
+  end
+
+  assign singles_weight_changed = singles_weight != singles_weight_last_q;
+
+  always_comb begin
+    for (int b = 0; b < int'(NUM_BLOCKS); b++) begin
+      singles_passed[b] = (singles_weight_changed ? '0 : singles_passed_q[b]) +
+          SHARE_W'(singles_claim && singles_claim_block != INDEX_W'(b));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      singles_weight_last_q <= '0;
+      singles_passed_q      <= '0;
+    end else begin
+      singles_weight_last_q <= singles_weight;
+      for (int b = 0; b < int'(NUM_BLOCKS); b++) begin
+        if (!singles_waiting[b] || (singles_claim && singles_claim_block == INDEX_W'(b))) begin
+          singles_passed_q[b] <= '0;
+        end else begin
+          singles_passed_q[b] <= singles_passed[b];
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BLOCKS; b++) begin : g_singles_bound
+    a_singles_service_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        singles_waiting[b] |->
+        singles_passed[b] <= singles_share_sum - SHARE_W'(singles_share[b]));
+  end
+
+  // Snapshot deficits. A round adds 8 * weight to deficits of at most 32
+  // beats. After a weight change the larger weight is allowed until the
+  // deficit has been spent down to 32 beats again.
+  localparam logic [DEFICIT_W-1:0] SNAP_CARRY_MAX = DEFICIT_W'(SNAP_WORDS_MAX);
+
+  logic [NUM_BLOCKS-1:0][WEIGHT_W-1:0] snap_share;
+  logic [NUM_BLOCKS-1:0][WEIGHT_W-1:0] snap_allowed_q;
+
+  always_comb begin
+    for (int b = 0; b < int'(NUM_BLOCKS); b++) begin
+      snap_share[b] = (ctrl_egress_share_cfg[b].snapshot_weight == '0) ?
+          WEIGHT_W'(1) : ctrl_egress_share_cfg[b].snapshot_weight;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_allowed_q <= '0;
+    end else begin
+      for (int b = 0; b < int'(NUM_BLOCKS); b++) begin
+        if (snap_deficit[b] <= SNAP_CARRY_MAX || snap_share[b] > snap_allowed_q[b]) begin
+          snap_allowed_q[b] <= snap_share[b];
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BLOCKS; b++) begin : g_snap_bound
+    a_snap_deficit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(snap_deficit[b]) <= 8 * 32'(snap_allowed_q[b]) + SNAP_WORDS_MAX);
+  end
+
+  // Snapshot blocks in flight, from the choice until two cycles after the pop
+  logic [NUM_BLOCKS-1:0]                snap_in_flight_q;
+  logic [NUM_BLOCKS-1:0]                snap_pop_delay1_q;
+  logic [NUM_BLOCKS-1:0]                snap_pop_delay2_q;
+  logic [NUM_BLOCKS-1:0][DEFICIT_W-1:0] snap_deficit_last_q;
+  logic [NUM_BLOCKS-1:0]                snap_holding;
+  logic                                 snap_round_started;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_in_flight_q    <= '0;
+      snap_pop_delay1_q   <= '0;
+      snap_pop_delay2_q   <= '0;
+      snap_deficit_last_q <= '0;
+    end else begin
+      snap_pop_delay1_q   <= egress_lane_snap_pop;
+      snap_pop_delay2_q   <= snap_pop_delay1_q;
+      snap_deficit_last_q <= snap_deficit;
+      for (int b = 0; b < int'(NUM_BLOCKS); b++) begin
+        if (snap_choice && snap_choice_block == INDEX_W'(b)) begin
+          snap_in_flight_q[b] <= 1'b1;
+        end else if (snap_pop_delay2_q[b]) begin
+          snap_in_flight_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Only the quantum of a new round raises a deficit
+  always_comb begin
+    snap_round_started = 1'b0;
+    for (int b = 0; b < int'(NUM_BLOCKS); b++) begin
+      snap_holding[b] = snap_in_flight_q[b] && snap_deficit[b] > SNAP_CARRY_MAX;
+      snap_round_started = snap_round_started || snap_deficit[b] > snap_deficit_last_q[b];
+    end
+  end
+
+  a_snap_round_held :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_holding != '0 |=> !snap_round_started);
 
 endmodule
