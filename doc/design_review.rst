@@ -8,7 +8,7 @@ Each row gives the failing case, its severity, the fix now in
 ``doc/interface.rst`` or the design, and the test or run that covers it. A
 cover entry marked *planned* names a test that does not exist yet, and one
 marked *failing* names a test that exists but does not pass yet, so in both
-cases the fix is not yet shown to work. Rows R7 to R18 came from the tests
+cases the fix is not yet shown to work. Rows R7 to R19 came from the tests
 themselves. A case of ``tb_kgl_lane`` runs in the directed lane test
 ``kgl_lane``, and a case or segment of ``tb_kgl_merge`` or ``tb_kgl_coinc``
 in the unit test ``kgl_merge`` or ``kgl_coinc``. Every other test is named
@@ -312,6 +312,27 @@ as ``make test`` runs it.
      - The shaper sign-extends the threshold before the compare.
      - ``kgl_top_random`` (negative thresholds drawn on several blocks of
        seeds 1 and 2)
+   * - R19
+     - Blocks 0 to 3 of the singles list at weights 1 to 4, every queue
+       backlogged and the link throttled, delivered 1 : 1.96 : 2.08 : 2.12.
+       A visit could take up to ``4 * weight`` singles but ended when the
+       8-entry queue ran dry, so no weight above 2 gave more. In the snapshot
+       class a heavy block in flight let a new round start, so the other
+       blocks gained a quantum with each of its packets and a block at
+       weight 255 could take only about one packet in five.
+     - medium
+     - The singles list takes one single per visit in weighted rounds, so the
+       queue depth no longer caps a share. A snapshot block in flight with
+       33 beats of deficit or more holds the round open, so no deficit
+       exceeds a quantum plus 32 beats.
+     - ``kgl_egress_singles_sched`` (exact order against a reference of the
+       rule at 4, 5, 16 and 32 blocks, weights 0 to 255), ``kgl_top_list_shares`` (singles weights 1 to 8,
+       and 0, 1, 17 and 255), ``kgl_top_snapshot_weights`` (snapshot weights
+       0, 1, 17 and 255),
+       the proof ``kgl_egress_singles`` and the assertions
+       ``a_singles_service_bound``, ``a_singles_take_work_conserving``,
+       ``a_snap_deficit_bound`` and ``a_snap_round_held`` in
+       ``kgl_egress_chk``
 
 Points that held when worked through: the history RAM slot schedule, the
 block builder's skid buffers, the link budget, two beats per single, and the

@@ -704,7 +704,7 @@ are given at most the sum of their weights in singles before it is served.
 
 Inside the snapshot class a deficit round robin serves the blocks in rounds
 with the quantum ``8 * weight`` beats. At the start of a round every block
-with a snapshot waiting adds its quantum to its deficit. A block whose
+with a snapshot waiting or being sent adds its quantum to its deficit. A block whose
 deficit covers its next packet (1 + words beats) sends it and its deficit
 drops by the length. Such blocks are served in index order from the block
 served last. A block has one packet at a time between the scheduler and its

@@ -504,6 +504,16 @@ int kgl_model_check_snapshot(const struct kgl_model_packet *packet, int num_bloc
 int kgl_model_check_frame_mark(const struct kgl_model_packet *packet, int num_blocks);
 int kgl_model_packet_class(int type);
 
+/* Egress rules inside the singles-list and snapshot classes, for weights as
+ * written (0 counts as 1). Blocks are named by the bits of a mask. */
+int kgl_model_effective_weight(int weight);
+int kgl_model_list_cycle(const int *weight, int num_blocks, uint32_t waiting, int *order,
+                         int capacity);
+int64_t kgl_model_list_pair_bound(const int *weight, int num_blocks, uint32_t waiting, int a,
+                                  int b);
+int kgl_model_snapshot_round_beats(int weight);
+int64_t kgl_model_snapshot_pair_bound(int weight_a, int weight_b);
+
 /* Checker of the output stream: beats in, mismatches counted per class */
 int kgl_model_observe_beat(struct kgl_model *model, uint64_t data, int last);
 int kgl_model_check_errors(const struct kgl_model *model);
@@ -566,6 +576,11 @@ int kgl_dpi_check_errors(int id);
 const char *kgl_dpi_check_message(int id);
 int kgl_dpi_check_finish(int id);
 int kgl_dpi_check_skipped(int id, int class_id, int block);
+int kgl_dpi_list_cycle_length(int id, int waiting);
+int kgl_dpi_list_cycle_block(int id, int waiting, int index);
+long long kgl_dpi_list_pair_bound(int id, int waiting, int a, int b);
+int kgl_dpi_snapshot_round_beats(int id, int block);
+long long kgl_dpi_snapshot_pair_bound(int id, int a, int b);
 
 /* Internal, shared between the model's files */
 void kgl_fifo_init(struct kgl_fifo *fifo, size_t element);

@@ -984,3 +984,66 @@ int kgl_dpi_check_skipped(int id, int class_id, int block)
 
     return model == NULL ? 0 : (int)kgl_model_check_skipped(model, class_id, block);
 }
+
+/* Scheduling rules of the egress, with the weights as written. Tests write
+ * them while CTRL.RUN is clear, when they take effect at once. */
+
+static int written_weights(int id, int snapshot, int *weight)
+{
+    struct kgl_model *model = model_of(id);
+    int block;
+
+    if (model == NULL)
+        return 0;
+    for (block = 0; block < model->num_blocks; block++) {
+        const struct kgl_model_block_config *config = kgl_model_shadow(model, block);
+
+        weight[block] = snapshot ? config->snapshot_weight : config->singles_weight;
+    }
+    return model->num_blocks;
+}
+
+int kgl_dpi_list_cycle_length(int id, int waiting)
+{
+    int weight[KGL_MODEL_MAX_BLOCKS];
+    int blocks = written_weights(id, 0, weight);
+
+    return kgl_model_list_cycle(weight, blocks, (uint32_t)waiting, NULL, 0);
+}
+
+int kgl_dpi_list_cycle_block(int id, int waiting, int index)
+{
+    static int order[KGL_MODEL_MAX_BLOCKS * 255];
+    int weight[KGL_MODEL_MAX_BLOCKS];
+    int blocks = written_weights(id, 0, weight);
+    int length = kgl_model_list_cycle(weight, blocks, (uint32_t)waiting, order,
+                                      (int)(sizeof order / sizeof order[0]));
+
+    return index >= 0 && index < length ? order[index] : -1;
+}
+
+long long kgl_dpi_list_pair_bound(int id, int waiting, int a, int b)
+{
+    int weight[KGL_MODEL_MAX_BLOCKS];
+    int blocks = written_weights(id, 0, weight);
+
+    return (long long)kgl_model_list_pair_bound(weight, blocks, (uint32_t)waiting, a, b);
+}
+
+int kgl_dpi_snapshot_round_beats(int id, int block)
+{
+    int weight[KGL_MODEL_MAX_BLOCKS];
+    int blocks = written_weights(id, 1, weight);
+
+    return block >= 0 && block < blocks ? kgl_model_snapshot_round_beats(weight[block]) : 0;
+}
+
+long long kgl_dpi_snapshot_pair_bound(int id, int a, int b)
+{
+    int weight[KGL_MODEL_MAX_BLOCKS];
+    int blocks = written_weights(id, 1, weight);
+
+    if (a < 0 || b < 0 || a >= blocks || b >= blocks)
+        return 0;
+    return (long long)kgl_model_snapshot_pair_bound(weight[a], weight[b]);
+}

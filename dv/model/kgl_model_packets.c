@@ -78,6 +78,115 @@ int kgl_model_packet_class(int type)
     }
 }
 
+/* Scheduling inside the singles list and the snapshot class */
+
+int kgl_model_effective_weight(int weight)
+{
+    return weight < 1 ? 1 : weight;
+}
+
+static int list_waiting(uint32_t waiting, int block)
+{
+    return block < 32 && ((waiting >> block) & 1u) != 0;
+}
+
+/* One cycle of rounds while every block of the mask has a single waiting at
+ * each take. Round r visits, in index order, each of them whose weight is r
+ * or more, and the cycle ends with the largest of their weights. Returns the
+ * cycle length, which is the sum of their weights, and writes up to capacity
+ * blocks to order. */
+int kgl_model_list_cycle(const int *weight, int num_blocks, uint32_t waiting, int *order,
+                         int capacity)
+{
+    int rounds = 0;
+    int length = 0;
+    int round;
+    int block;
+
+    for (block = 0; block < num_blocks; block++) {
+        if (list_waiting(waiting, block) && kgl_model_effective_weight(weight[block]) > rounds)
+            rounds = kgl_model_effective_weight(weight[block]);
+    }
+    for (round = 1; round <= rounds; round++) {
+        for (block = 0; block < num_blocks; block++) {
+            if (!list_waiting(waiting, block) || kgl_model_effective_weight(weight[block]) < round)
+                continue;
+            if (order != NULL && length < capacity)
+                order[length] = block;
+            length++;
+        }
+    }
+    return length;
+}
+
+/* Largest |n_a * w_b - n_b * w_a| over any run of consecutive takes in which
+ * blocks a and b both have a single waiting at every take, n being the singles
+ * each block receives in the run. Each receives exactly its weight in every
+ * cycle, so the difference is periodic and its range over one cycle is the
+ * bound. That range is w_min * (w_max - w_min + 1), whatever the other blocks
+ * do: with equal weights it is one weight, and for 1 against 255 it is 255,
+ * that is one single of the lighter block. */
+int64_t kgl_model_list_pair_bound(const int *weight, int num_blocks, uint32_t waiting, int a,
+                                  int b)
+{
+    int64_t weight_a;
+    int64_t weight_b;
+    int64_t difference = 0;
+    int64_t highest = 0;
+    int64_t lowest = 0;
+    int rounds = 0;
+    int round;
+    int block;
+
+    if (a < 0 || b < 0 || a >= num_blocks || b >= num_blocks || a == b)
+        return 0;
+    waiting |= (UINT32_C(1) << a) | (UINT32_C(1) << b);
+    weight_a = kgl_model_effective_weight(weight[a]);
+    weight_b = kgl_model_effective_weight(weight[b]);
+    for (block = 0; block < num_blocks; block++) {
+        if (list_waiting(waiting, block) && kgl_model_effective_weight(weight[block]) > rounds)
+            rounds = kgl_model_effective_weight(weight[block]);
+    }
+    for (round = 1; round <= rounds; round++) {
+        for (block = 0; block < num_blocks; block++) {
+            if (!list_waiting(waiting, block) || kgl_model_effective_weight(weight[block]) < round)
+                continue;
+            if (block == a)
+                difference += weight_b;
+            else if (block == b)
+                difference -= weight_a;
+            if (difference > highest)
+                highest = difference;
+            if (difference < lowest)
+                lowest = difference;
+        }
+    }
+    return highest - lowest;
+}
+
+/* Quantum of a snapshot block, which a backlogged block receives in every round */
+int kgl_model_snapshot_round_beats(int weight)
+{
+    return 8 * kgl_model_effective_weight(weight);
+}
+
+/* Largest |s_a * w_b - s_b * w_a| over any run of consecutive snapshot packets
+ * in which blocks a and b both stay backlogged, s being the beats each block
+ * receives in the run. Both gain their quantum at every round start, so
+ * s = 8 * w * rounds - (deficit at the end - deficit at the start). A deficit
+ * never goes negative and ends a round below 33 beats (the longest packet),
+ * so it stays within 0 to 8 * w + 32, which gives the bound
+ * w_b * (8 * w_a + 32) + w_a * (8 * w_b + 32). Divided by 8 * w_a * w_b it
+ * is 2 + 4 / w_a + 4 / w_b rounds. */
+int64_t kgl_model_snapshot_pair_bound(int weight_a, int weight_b)
+{
+    int64_t first = kgl_model_effective_weight(weight_a);
+    int64_t second = kgl_model_effective_weight(weight_b);
+    int64_t carry = KGL_MODEL_MAX_WORDS;
+
+    return second * (8 * first + carry) + first * (8 * second + carry);
+}
+
 int kgl_model_decode_single(const struct kgl_model_packet *packet, struct kgl_model_single *single)
 {
     uint64_t first = packet->beat[0];

@@ -1578,6 +1578,99 @@ static void test_packets(void)
     CHECK_EQ(KGL_PKT_FRAME_MARK_BEATS(16), 34);
 }
 
+/* Egress scheduling rules */
+
+static void test_list_cycle(void)
+{
+    static const int example[3] = {1, 3, 2};
+    static const int served[6] = {0, 1, 2, 1, 2, 1};
+    int weight[KGL_MODEL_MAX_BLOCKS];
+    int order[64];
+    int length;
+    int index;
+    int first;
+    int second;
+
+    /* the worked example of the specification, and weight 0 as 1 */
+    length = kgl_model_list_cycle(example, 3, 0x7u, order, 64);
+    CHECK_EQ(length, 6);
+    for (index = 0; index < 6; index++)
+        CHECK_EQ(order[index], served[index]);
+    weight[0] = 0;
+    weight[1] = 3;
+    weight[2] = 2;
+    CHECK_EQ(kgl_model_list_cycle(weight, 3, 0x7u, order, 64), 6);
+    CHECK_EQ(order[0], 0);
+    CHECK_EQ(order[3], 1);
+
+    /* blocks without a single are left out, and so are their rounds */
+    CHECK_EQ(kgl_model_list_cycle(example, 3, 0x5u, order, 64), 3);
+    CHECK_EQ(order[0], 0);
+    CHECK_EQ(order[1], 2);
+    CHECK_EQ(order[2], 2);
+    CHECK_EQ(kgl_model_list_cycle(example, 3, 0u, order, 64), 0);
+
+    /* the capacity limits the order written, not the length */
+    weight[0] = 255;
+    weight[1] = 17;
+    CHECK_EQ(kgl_model_list_cycle(weight, 2, 0x3u, order, 4), 272);
+    CHECK_EQ(order[3], 1);
+
+    /* pair bounds of the example, counted by hand */
+    CHECK_EQ(kgl_model_list_pair_bound(example, 3, 0x7u, 1, 2), 4);
+    CHECK_EQ(kgl_model_list_pair_bound(example, 3, 0x7u, 0, 1), 3);
+    CHECK_EQ(kgl_model_list_pair_bound(example, 3, 0x7u, 2, 0), 2);
+
+    /* the closed form, for either index order and with a heavier third block */
+    for (first = 1; first <= 20; first++) {
+        for (second = 1; second <= 20; second++) {
+            int low = first < second ? first : second;
+            int high = first < second ? second : first;
+
+            weight[0] = first;
+            weight[1] = second;
+            weight[2] = 40;
+            CHECK_EQ(kgl_model_list_pair_bound(weight, 3, 0x7u, 0, 1), low * (high - low + 1));
+            CHECK_EQ(kgl_model_list_pair_bound(weight, 3, 0x3u, 1, 0), low * (high - low + 1));
+        }
+    }
+    weight[0] = 0;
+    weight[1] = 255;
+    CHECK_EQ(kgl_model_list_pair_bound(weight, 2, 0x3u, 0, 1), 255);
+    weight[0] = 17;
+    CHECK_EQ(kgl_model_list_pair_bound(weight, 2, 0x3u, 1, 0), 17 * 239);
+}
+
+static void test_snapshot_rounds(void)
+{
+    CHECK_EQ(kgl_model_snapshot_round_beats(0), 8);
+    CHECK_EQ(kgl_model_snapshot_round_beats(1), 8);
+    CHECK_EQ(kgl_model_snapshot_round_beats(255), 2040);
+    CHECK_EQ(kgl_model_snapshot_pair_bound(1, 1), 2 * 40);
+    CHECK_EQ(kgl_model_snapshot_pair_bound(0, 255), 255 * 40 + 2072);
+    CHECK_EQ(kgl_model_snapshot_pair_bound(17, 255), kgl_model_snapshot_pair_bound(255, 17));
+}
+
+/* Both rules over DPI, with the weights as written: singles in 7:0, snapshots in 15:8 */
+static void test_rules_over_dpi(void)
+{
+    int id = kgl_dpi_new(4, 14, 128);
+
+    CHECK_EQ(kgl_dpi_apb_write(id, kgl_block_reg(0, KGL_BLK_WEIGHT), (255 << 8) | 1, 0xF), 0);
+    CHECK_EQ(kgl_dpi_apb_write(id, kgl_block_reg(1, KGL_BLK_WEIGHT), (17 << 8) | 3, 0xF), 0);
+    CHECK_EQ(kgl_dpi_apb_write(id, kgl_block_reg(2, KGL_BLK_WEIGHT), 2, 0xF), 0);
+    kgl_dpi_cycle(id, 0);
+    CHECK_EQ(kgl_dpi_list_cycle_length(id, 0x7), 6);
+    CHECK_EQ(kgl_dpi_list_cycle_length(id, 0xF), 7);
+    CHECK_EQ(kgl_dpi_list_cycle_block(id, 0x7, 5), 1);
+    CHECK_EQ(kgl_dpi_list_cycle_block(id, 0x7, 6), -1);
+    CHECK_EQ(kgl_dpi_list_pair_bound(id, 0x7, 1, 2), 4);
+    CHECK_EQ(kgl_dpi_snapshot_round_beats(id, 0), 2040);
+    CHECK_EQ(kgl_dpi_snapshot_round_beats(id, 2), 8);
+    CHECK_EQ(kgl_dpi_snapshot_pair_bound(id, 0, 1), kgl_model_snapshot_pair_bound(255, 17));
+    kgl_dpi_free(id);
+}
+
 static void test_checker(void)
 {
     struct kgl_model *model = fresh(2, 14, 128);
@@ -1726,6 +1819,9 @@ int main(void)
             test_timed_apply_cycle(kind, offset, offset < 0);
     }
     test_packets();
+    test_list_cycle();
+    test_snapshot_rounds();
+    test_rules_over_dpi();
     test_checker();
     test_registers();
 

@@ -145,6 +145,30 @@ package kgl_top_tb_pkg;
     input int class_id,
     input int block
   );
+  import "DPI-C" function int kgl_dpi_list_cycle_length(
+    input int id,
+    input int waiting
+  );
+  import "DPI-C" function int kgl_dpi_list_cycle_block(
+    input int id,
+    input int waiting,
+    input int index
+  );
+  import "DPI-C" function longint kgl_dpi_list_pair_bound(
+    input int id,
+    input int waiting,
+    input int a,
+    input int b
+  );
+  import "DPI-C" function int kgl_dpi_snapshot_round_beats(
+    input int id,
+    input int block
+  );
+  import "DPI-C" function longint kgl_dpi_snapshot_pair_bound(
+    input int id,
+    input int a,
+    input int b
+  );
 
   // Waveform generator
   import "DPI-C" function int kgl_wg_set_preset(input string name);
