@@ -506,15 +506,31 @@ Tests
      -
    * - ``kgl_top_list_shares``
      - 16, 14, 128
-     - Coincidences and frame marks off, and a link of 2 beats in 72 cycles.
-       First the singles list alone, with singles weights 1 and 2 (block 0
-       written as 0, which counts as 1) and pulses at 600 k/s per unit of
-       weight, until the lightest block has delivered 200 singles. Every
-       block must drop list entries, and its share of the delivered singles
-       must be within 5% of its weight share, the bound of target 3. Then
-       32-word snapshots on every block with ``QUANTUM_SNAPSHOT`` at 192 and
+     - Coincidences and frame marks off, and the link paced by the test at
+       one beat every few cycles. First the singles list alone with weights
+       1 to 8 on the eight even blocks, out of index order, and pulses at
+       300 k/s per unit of weight, three times each block's share, for 24
+       whole cycles of rounds. Then weights 17, 255, 0 and 1 on blocks 1, 6,
+       10 and 13 with pulses every 27 instants, which keep even the block
+       at 255 backlogged, for 8 whole cycles of rounds. The cycle length and
+       visit order come from the model. Every block must drop list entries,
+       its share must be within 5% of its weight share (the bound of target
+       3), ``ACCEPTED`` must equal its delivered singles plus
+       ``SINGLES_LIST_DROP``, and for every pair of blocks ``n_a * w_b -
+       n_b * w_a`` over every stretch of the run must stay within the
+       model's bound ``w_min * (w_max - w_min + 1)``. Then 32-word snapshots
+       on every block with ``QUANTUM_SNAPSHOT`` at 192 and
        ``QUANTUM_SINGLES`` at 64, where the singles list must take 64/256 of
-       10,240 delivered beats within 5%.
+       the delivered beats within 5%.
+     -
+   * - ``kgl_top_snapshot_weights``
+     - 16, 14, 128
+     - The task of ``kgl_top_list_shares`` with ``+snapshot_weights``:
+       snapshot weights 0, 255, 1 and 17 on blocks 3, 5, 8 and 12 with
+       packets of 3, 33, 3 and 17 beats and pulses every 27 instants, for 30
+       rounds. Each block's share of the snapshot beats must be within 5% of
+       its weight share, and for every pair of blocks the beats must stay
+       within the model's bound from deficits of 0 to ``8 * w + 32``.
      -
    * - ``kgl_top_accuracy``
      - 16, 14, 128
@@ -658,10 +674,12 @@ and the lines below also name the parts of features that no test runs.
      - ``kgl_top_snapshot`` (every snapshot against the model, then target 3),
        ``kgl_top_counters`` (snapshot drops)
    * - per-block weights, singles list
-     - ``kgl_top_list_shares`` (weights 0, 1 and 2). A block queue holds 8
-       singles, the quantum of weight 2, so a larger weight raises a
-       backlogged block's share only by what arrives during its own visit.
-       No test runs weights above 2 against a share.
+     - ``kgl_top_list_shares`` (weights 1 to 8, and 0, 1, 17 and 255), and
+       the unit test ``kgl_egress_singles_sched``, which checks every take
+       against a reference of the round rule at 4, 5, 16 and 32 blocks
+   * - per-block weights, snapshots
+     - ``kgl_top_snapshot`` (target 3, weights 1 to 8),
+       ``kgl_top_snapshot_weights`` (weights 0, 1, 17 and 255)
    * - coincidences never displaced by lower classes
      - ``kgl_top_long_stall``, ``kgl_top_snapshot`` (no single lost behind
        snapshots), and ``kgl_egress_chk`` in every test
@@ -1594,7 +1612,8 @@ the working tree, at the length that ``make test`` runs them:
      - pass
      - 76 hits, 68 singles (59 delivered)
 
-Target 2 at full length (``make targets``, 10,000 singles) gave:
+Target 2 at full length (``make targets``, 10,000 singles) gave, on the RTL
+of commit 7ecc618, which the later commits leave unchanged:
 
 .. list-table::
    :header-rows: 1
@@ -1622,8 +1641,8 @@ Target 2 at full length (``make targets``, 10,000 singles) gave:
    * - throttled link, delivered singles-list packets plus
        ``SINGLES_LIST_DROP`` against ``ACCEPTED``
      - equal
-     - 3,620 + 944 = 4,564
-     - 3,671 + 844 = 4,515
+     - 3,633 + 931 = 4,564
+     - 3,687 + 828 = 4,515
 
 The energy offsets of earlier runs came from the commit-to-apply timing,
 which the specification now makes exact, and a hit with a small negative
@@ -1632,7 +1651,8 @@ one is no longer lost, because arrivals are detected on the deconvolved step.
 
 The snapshot and isolation tests pass on seed 1 and the reconfiguration
 test on seeds 1 and 2, at the length that ``make test`` runs them. The full
-target runs gave these figures:
+target runs gave these figures, on the RTL of commit 7ecc618 except where a
+row says otherwise:
 
 .. list-table::
    :header-rows: 1
@@ -1644,7 +1664,7 @@ target runs gave these figures:
    * - largest deviation of a block's snapshot share from its weight share,
        block 0 at 3 and the others at 2
      - at most 5%
-     - 0.05% (1,002 to 1,503 snapshots per block in 5.85 ms)
+     - 0.06% (1,002 to 1,503 snapshots per block in 5.85 ms)
      - ``make target3``
    * - the same, weights 1 to 8 over blocks 0 to 7 and again over 8 to 15
      - at most 5%
@@ -1664,9 +1684,10 @@ target runs gave these figures:
        without a time)
      - ``make target4``
 
-The five tests that the feature table added were run on seeds 1 and 2 in
-one build of the working tree, at the length that ``make test`` runs them,
-and every run passed:
+The tests that the feature table added were run on seeds 1 and 2 at the
+length that ``make test`` runs them, and every run passed. The rows of
+``kgl_top_list_shares`` and ``kgl_top_snapshot_weights`` are from a build of
+commit 2c09856, the others from an earlier one:
 
 .. list-table::
    :header-rows: 1
@@ -1686,9 +1707,15 @@ and every run passed:
      - 10 marks during the traffic and 2 while quiet
      - the same
    * - ``kgl_top_list_shares``
-     - block shares 0.987 to 1.001 of the weight share (4,889 singles), the
-       singles list at 0.993 of its quantum share
-     - block shares 0.992 to 1.001, the singles list at 0.993
+     - block shares exactly 1.0000 of the weight share in both singles sets
+       (weights 1 to 8 over 24 cycles of 36, and 17, 255, 0 and 1 over 8
+       cycles of 274), every pair bound reached and none exceeded, the
+       singles list at 1.0035 of its quantum share
+     - the same, the singles list at 1.0160
+   * - ``kgl_top_snapshot_weights``
+     - beat shares 0.9998 to 1.0000 of the weight share over 30 rounds of
+       2,192 beats, every pair within its bound
+     - the same counts (the pulses are periodic)
    * - ``kgl_top_accuracy``
      - 115 hits bit for bit, RMS time error 0.0099 sample, largest energy
        error 0.063%

@@ -327,9 +327,9 @@ Routed units
 ^^^^^^^^^^^^
 
 ``make pnr PNR_UNITS=<unit>`` at 4 blocks, 12-bit samples and a merge depth
-of 64 gives the following. The ``kgl_merge`` row is from commit 7c889a0,
-whose merge RTL is the current one, and the commits of the other rows are
-given below. Cells are counted on the routed netlist without the
+of 64 gives the following. The ``kgl_merge`` row is from commit e753b7b,
+whose merge RTL and ``syn/config.mk`` are the current ones, and the commits
+of the other rows are given below. Cells are counted on the routed netlist without the
 physical-only cells (tap, fill and decap), and the runtime is that of the
 flow alone, on a shared machine.
 
@@ -347,14 +347,14 @@ flow alone, on a shared machine.
      - Runtime
      - Result
    * - ``kgl_merge``
-     - 12,831
+     - 12,836
      - all
      - 0
-     - 411.9
-     - 19.5
-     - 894.9
-     - 19.2
-     - 68 min
+     - 407.7
+     - 36.5
+     - 895.4
+     - 23.2
+     - 108 min
      - pass
    * - ``kgl_admit``
      - 18,923
@@ -462,11 +462,14 @@ the earlier RTL and without the margin, had WC +166.5 / +34.7 ps and BC
 +752.9 / +9.6 ps.
 
 In ``kgl_merge`` the worst setup path at both corners is the horizon
-compare (``ctrl_merge_horizon[1]`` to ``horizon_before_q[47]``, 11 cells).
-Its tightest hold path is the removal check of ``rst_n``. The detailed
-router took about 50 minutes, and the peak memory was 5.0 GB.
+compare (``ctrl_merge_horizon[2]`` to ``horizon_before_q[47]``, 12 cells).
+It was laid out again with the hold margin and ran with ``NUM_CORES=2``
+beside the lane layout and other builds. Its detailed router took 88
+minutes and peaked at 4.5 GB. The earlier layout of
+commit 7c889a0, without the margin, had WC +411.9 / +19.5 ps and BC +894.9 /
++19.2 ps.
 
-``make pnr-reset`` passes on the ``kgl_merge`` layout, on the
+``make pnr-reset`` passes on the ``kgl_merge`` layout of commit e753b7b, on the
 ``kgl_egress`` layout of commit 4778814 and on the ``kgl_blockbuild`` and
 ``kgl_admit`` layouts of commit f098847. Every control output of the routed
 netlist is known at each of the 4 cycles in reset and the 32 cycles after
