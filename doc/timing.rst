@@ -396,6 +396,16 @@ flow alone, on a shared machine.
      - 19.6
      - 183 min
      - pass
+   * - ``kgl_lane``
+     - 46,079
+     - all
+     - 0
+     - 273.1
+     - 27.8
+     - 787.8
+     - 14.5
+     - 152 min
+     - pass
    * - ``kgl_coinc``
      - 50,771
      - all
@@ -451,6 +461,15 @@ input skid of the delayed window (16 cells), the same path that limits the
 unit in synthesis, and the tightest hold path at the fast corner is a
 setting input straight into its register (21.4 ps).
 
+The ``kgl_lane`` row is from commit e753b7b, whose lane RTL is the current
+one, run with ``NUM_CORES=5`` beside three other layouts and syntheses. Its
+detailed routing took 72 minutes for five iterations (5,801 violations after
+the first, 546 after the second, none after the fifth) and peaked at 14.7
+GB. The worst setup path at the slow corner is a setting input into a CFT
+record register (``ctrl_lane_cfg[418]`` to ``u_cft/cft_record_ts[158]``, 17
+cells), and the tightest hold path at the fast corner is a write data
+register into the history register file of the deconvolution (14.5 ps).
+
 The ``kgl_admit`` row is from commit f098847 as well, with the buffer charge
 that lasts until the release, the hold margin and the row cut, run with
 ``NUM_CORES=3`` beside other builds. Its peak memory was 6.8 GB. The worst
@@ -477,6 +496,14 @@ it.
 
 Netlist checks
 ^^^^^^^^^^^^^^
+
+On commit e97c4b1, whose RTL is the release's, ``make gate-test`` and
+``make gate-reset`` both pass. The netlist at the layout size holds 347,310
+cells. The chain test ran in full on it with the same stream as the RTL run
+(59 singles, 22 prompt coincidences, 7 frame marks and 254 beats) in 851 s
+of wall time beside three layouts, and every output was known in every
+cycle of reset and the 32 after it. The paragraphs below describe the
+earlier runs.
 
 ``make gate-reset`` on commit 6ec8af6 passes. Every output of the
 synthesized ``kgl_top`` (all 100 bits, none left out) is known at each of
@@ -512,8 +539,8 @@ gate-reset`` passed on the same netlist.
 Full chip
 ^^^^^^^^^
 
-``make synth`` on commit 8f3d9ce (16 blocks) gives the following. The
-kept instances are summed by kind.
+``make synth`` on commit 7ecc618 (16 blocks), whose RTL is the release's,
+gives the following. The kept instances are summed by kind.
 
 .. list-table::
    :header-rows: 1
@@ -524,19 +551,19 @@ kept instances are summed by kind.
      - Flops
      - Macros
    * - 16 lanes (``g_lane[*].u_lane``)
-     - 699,935
-     - 126,275.9
-     - 120,016
+     - 705,690
+     - 127,357.2
+     - 122,016
      - 96
    * - ``u_ctrl``
-     - 158,026
-     - 23,430.9
+     - 157,336
+     - 23,371.7
      - 31,326
      - 0
    * - ``u_coinc``
-     - 145,701
-     - 19,736.6
-     - 18,629
+     - 146,556
+     - 19,801.2
+     - 18,729
      - 4
    * - ``u_blockbuild``
      - 56,826
@@ -544,19 +571,19 @@ kept instances are summed by kind.
      - 8,461
      - 32
    * - ``u_admit``
-     - 49,380
-     - 7,010.8
-     - 7,199
+     - 50,598
+     - 7,137.2
+     - 7,335
      - 2
    * - ``u_merge``
-     - 46,643
-     - 6,374.0
+     - 46,406
+     - 6,388.4
      - 6,728
      - 0
    * - ``u_egress``
-     - 17,007
-     - 4,074.0
-     - 1,907
+     - 15,935
+     - 3,968.2
+     - 1,905
      - 8
    * - ``u_reset_sync``
      - 5
@@ -574,19 +601,21 @@ kept instances are summed by kind.
      - 0
      - 0
    * - total
-     - 1,173,531
-     - 222,075.2
-     - 194,270
+     - 1,179,360
+     - 223,197.1
+     - 196,504
      - 142
 
-The worst setup slack is 390.1 ps and no endpoint fails. The worst path is
+The worst setup slack is 396.8 ps and no endpoint fails. The worst path is
 the prompt window's progress delay in ``kgl_coinc``
-(``u_prompt.u_in_skid.out_data[101]`` to ``progress_delay_q[0][52]``, 27
-cells), followed by the delay line bound in the same unit (450.9 ps). The
-worst input path has 1,003.5 ps and the worst output path 1,077.1 ps. The
-run took 59 minutes, and the peak memory was 4.4 GB. The 16 lanes come out
-between 43,157 and 44,273 cells, because the hierarchy is kept as described
-above and each lane is synthesized on its own.
+(``u_prompt.u_in_skid.out_data[103]`` to ``progress_delay_q[0][53]``, 27
+cells), followed by the CFT crossing time of a lane (425.2 ps). The worst
+input path has 1,003.5 ps and the worst output path 1,059.2 ps. The run took
+141 minutes with ``NUM_CORES=2`` beside three layouts, and its peak memory
+was 4.3 GB. The 16 lanes come out between 43,772 and 44,368 cells, because
+the hierarchy is kept as described above and each lane is synthesized on its
+own. On commit 8f3d9ce, before the later lane, admission, coincidence and
+egress changes, the full chip had 1,173,531 cells and 390.1 ps of slack.
 
 On d31a00a the same run failed on three outputs. ``kgl_top`` gated
 ``apb_pready``, ``apb_pslverr`` and ``m_axis_tvalid`` with the synchronized
