@@ -341,6 +341,23 @@ coverage: $(if $(filter test,$(MAKECMDGOALS)),test-runs)
 	[ $${PIPESTATUS[0]} -eq 0 ] || status=1; \
 	exit $$status
 
+# Murphi models of the cascade exchange, run outside CI
+RUMUR ?= rumur
+MODELS := $(sort $(wildcard dv/protocol/*.m))
+
+.PHONY: model
+model:
+	@command -v $(RUMUR) > /dev/null || { echo "model: $(RUMUR) not found (apt-get install rumur)"; exit 1; }
+	@mkdir -p $(BUILD)/protocol
+	@status=0; for file in $(MODELS); do \
+	  name=$$(basename $$file .m); out=$(BUILD)/protocol/$$name; \
+	  if $(RUMUR) --quiet --threads 2 --value-type int32_t --deadlock-detection stuck \
+	       --output $$out.c $$file && cc -std=c11 -O2 -mcx16 -o $$out $$out.c -lpthread \
+	     && timeout 900 $$out > $$out.log 2>&1 && grep -q 'No error found' $$out.log; then \
+	    echo "PASS model $$name: $$(grep -Eo '[0-9]+ states, [0-9]+ rules fired in [0-9]+s' $$out.log)"; \
+	  else echo "FAIL model $$name (see $$out.log)"; status=1; fi; \
+	done; exit $$status
+
 FORCE:
 
 clean:

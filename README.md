@@ -75,7 +75,8 @@ software reaches the registers over APB4.
 The ports, registers, formats and rules are specified in `doc/interface.rst`,
 the microarchitecture in `doc/design.rst`, the design review in
 `doc/design_review.rst`, the tests in `doc/test_plan.rst` and the synthesis
-results in `doc/timing.rst`. The C register header is
+results in `doc/timing.rst`. The cascade port, specified ahead of its RTL,
+is in `doc/cascade.rst`. The C register header is
 `sw/include/kgl_regs.h`.
 
 ## Layout
@@ -114,6 +115,7 @@ SciPy. The Yosys elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOM
 | `make pnr-reset` | the routed netlist of every unit of `PNR_UNITS` started from X in Icarus, which must leave reset with every control output known |
 | `make gate-test` | synthesis of `kgl_top` at 4 blocks, 12-bit samples and merge depth 64, and the chain test of that build on the netlist in Verilator |
 | `make gate-reset` | that `kgl_top` netlist started from X in Icarus, which must leave reset with every control output known |
+| `make model` | the Murphi models of the cascade exchange in `dv/protocol/` with Debian's `rumur`, outside CI |
 
 `make pnr` lays out the seven units one by one from one configuration and one
 SDC, because the full chip is far past 40,000 cells. Even at the reduced
@@ -217,6 +219,10 @@ built yet.
   hold the merge depends on the traffic, and on seed 4 (not in the suite) it
   comes only after the apply, so the singles are held by the merge horizon
   alone. No port shows the hold, so the test does not check it.
+- The cascade port, the first item of the requirements' later work, is
+  specified in `doc/cascade.rst` and its exchange is model-checked (`make
+  model`), but it has no RTL, C model or tests yet, and the chip has no
+  cascade port.
 - No test makes `LATE_DROP` count, because no legal setting makes a single
   late. `kgl_top_late` and `kgl_top_holdoff32` check that it stays 0 on the
   longest paths, and `kgl_admit_chk` asserts that it never counts.
