@@ -934,6 +934,13 @@ with ``SYN_MERGE_DEPTH=512`` as well.
      - 2,531
      - 10
      - 161.0
+   * - ``kgl_egress``
+     - 7ecc618
+     - 26,208
+     - 5,716.6
+     - 2,529
+     - 10
+     - 413.9
    * - ``kgl_ctrl``
      - 2ce43ae
      - 325,745
@@ -970,9 +977,14 @@ inferred the delayed window's entry arrays as memories of up to 6,336 bits,
 which the flow refuses above 4,096 bits. The arrays are packed vectors now.
 In ``kgl_egress`` Yosys took the snapshot scheduler's 5-bit pointer for a
 state machine whose control inputs include all 32 bits of its pick vector,
-and FSM extraction ran for more than 20 minutes before we stopped it. Both
-scheduler pointers now carry ``fsm_encoding = "none"``, and the run takes
-about four minutes. At 32 blocks
+and FSM extraction ran for more than 20 minutes before we stopped it. The
+snapshot scheduler's pointer now carries ``fsm_encoding = "none"``, and the
+run takes about four minutes. On commit 7ecc618, with the weighted rounds of
+the singles list and the snapshot round hold, the worst path of the unit at
+32 blocks is a weight setting into the singles queues' unclaimed counts
+through the round search and the take (``ctrl_egress_share_cfg[1169]`` to
+``u_singles_queue/unclaimed[115]``, 20 cells, 413.9 ps), and the snapshot
+deficit path no longer limits it. At 32 blocks
 ``kgl_merge`` on 2ce43ae missed by 306.1 ps on the same pop path as at 16
 blocks.
 
