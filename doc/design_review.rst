@@ -8,7 +8,8 @@ Each row gives the failing case, its severity, the fix now in
 ``doc/interface.rst`` or the design, and the test or run that covers it. A
 cover entry marked *planned* names a test that does not exist yet, and one
 marked *failing* names a test that exists but does not pass yet, so in both
-cases the fix is not yet shown to work. Rows R7 to R19 came from the tests
+cases the fix is not yet shown to work. Rows C1 to C5 come from the review of the cascade port plan, whose port is
+not built yet. Rows R7 to R19 came from the tests
 themselves. A case of ``tb_kgl_lane`` runs in the directed lane test
 ``kgl_lane``, and a case or segment of ``tb_kgl_merge`` or ``tb_kgl_coinc``
 in the unit test ``kgl_merge`` or ``kgl_coinc``. Every other test is named
@@ -333,6 +334,57 @@ as ``make test`` runs it.
        ``a_singles_service_bound``, ``a_singles_take_work_conserving``,
        ``a_snap_deficit_bound`` and ``a_snap_round_held`` in
        ``kgl_egress_chk``
+   * - C1
+     - Cascade plan: with singles alternating between two chips at 8 M/s
+       each, a local single waiting in the ring merge stalled the merge, so
+       the local progress froze and the other chip waited on it. Every
+       hand-off cost a round trip, and with a silent peer the time-out,
+       taken from the frozen progress, never fired.
+     - high
+     - A hold FIFO between the merge and the ring merge keeps the merge and
+       its progress moving, and the time-out comes from the time base.
+     - ``make model``: ``kgl_cascade_exchange`` checks that every run
+       drains and that a local single waits no longer than the slack. The
+       two-chip tests are *planned* with the port
+   * - C2
+     - Cascade plan: a single that one chip drops as late makes the two
+       chips decide a multiple on different singles, so under highest
+       energy one single ends up in two reported pairs. A flipped ``tlast``
+       joined two packets and miscounted singles.
+     - high
+     - Sequence numbers on every packet, exact counts of lost singles, gap
+       spans per chip, and a candidate whose decision span meets a gap is
+       withheld and counted in ``CASC_PAIR_LOST``.
+     - ``make model``: ``kgl_cascade_exchange`` checks every reported pair
+       against the whole ring and the counters after draining, under all
+       three policies (cases 1 to 6 of ``doc/cascade.rst``). The two-chip
+       tests are *planned*
+   * - C3
+     - Cascade plan: a remote single passes a late test made on arrival, the
+       time base steps, and a later local single leaves ahead of it, so the
+       ring stream goes back.
+     - medium
+     - The late test is made at the receive FIFO head in the same cycle and
+       against the same time-out floor as the ring merge's choice.
+     - ``make model``: ``kgl_cascade_pipeline`` (case 7 of
+       ``doc/cascade.rst``). The two-chip tests are *planned*
+   * - C4
+     - Cascade plan: at a slack of 1,023 samples a healthy chip would lose
+       its own singles to a peer's stall, and at 16 samples every remote
+       single would be late.
+     - medium
+     - ``CASC_SLACK`` is run-static, 48 to 255 samples, and the hold FIFO
+       covers the largest at the rated rate plus a flooded block.
+     - Budget in ``doc/cascade.rst``, not modeled. The two-chip test is
+       *planned*
+   * - C5
+     - Cascade plan: one chip takes a sync that the other misses, and every
+       cross-chip pair of the next run is lost without a sign.
+     - medium
+     - A sync is taken only when both chips report idle, and every progress
+       packet is checked against the local time base and a settings digest.
+     - Worked through by hand in ``doc/cascade.rst``, not modeled. The
+       two-chip tests are *planned*
 
 Points that held when worked through: the history RAM slot schedule, the
 block builder's skid buffers, the link budget, two beats per single, and the
