@@ -367,14 +367,14 @@ flow alone, on a shared machine.
      - 81 min
      - pass
    * - ``kgl_egress``
-     - 26,936
+     - 26,878
      - all
      - 0
-     - 333.9
-     - 35.2
-     - 835.6
-     - 10.3
-     - 138 min
+     - 397.7
+     - 30.1
+     - 836.2
+     - 16.7
+     - 190 min
      - pass
    * - ``kgl_blockbuild``
      - 31,458
@@ -417,17 +417,23 @@ flow alone, on a shared machine.
      - 168 min
      - pass
 
-The ``kgl_egress`` row is from commit 4778814, whose egress RTL is the
-current one. The first layout of the unit (commit 7c889a0) missed hold at the
-fast corner by 2.9 ps on 12 paths from the input port
+The ``kgl_egress`` row is from commit 7ecc618, with the weighted rounds of
+the singles list and the snapshot round hold, run with ``NUM_CORES=3``
+beside the lane layout and a CI run. Its detailed routing was held for 36
+minutes at its start to leave memory to the lane, which is counted in the
+runtime, then took 74 minutes and peaked at 9.0 GB. The worst setup path at
+the slow corner is a singles enable input into the singles queue's flop
+storage (``ctrl_egress_singles_enable[1]`` to ``u_singles_queue``, 10 cells),
+and the tightest hold path at the fast corner is the input
+``coinc_egress_prompt`` straight into the write data of the prompt queue's
+register file macro (16.7 ps). The first layout of the unit (commit 7c889a0)
+missed hold at the fast corner by 2.9 ps on 12 paths from the input port
 ``coinc_egress_delayed`` straight into the write data pins of the delayed
 queue's register file macro. The routed parasitics made those wires faster
 than the estimates that CTS and global route repair against, so
-``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 20 ps for every layout.
-With it the tightest hold path at the fast corner is a read pointer into the
-same macro's read address (10.3 ps), and the run took 138 minutes and
-10.4 GB on a machine under a load of about 20. The ``kgl_merge`` row was
-laid out without the margin.
+``syn/config.mk`` sets ``HOLD_SLACK_MARGIN`` to 20 ps for every layout. Its
+layout of commit 4778814, before the scheduler change and with rows cut 2 um
+around the macros, had WC +333.9 / +35.2 ps and BC +835.6 / +10.3 ps.
 
 The ``kgl_blockbuild`` row is from commit f098847, whose block builder RTL
 is the current one, with ``NUM_CORES=5`` on a shared machine, and its peak
@@ -440,8 +446,7 @@ second run passed. Its worst setup path at the slow corner runs straight
 through the unit (``lane_build_hit_valid[0]`` to ``build_ctrl_idle``, 5
 cells), and the tightest hold path at the fast corner is a table write
 register into the write data of a calibration macro (20.7 ps). ``kgl_merge``
-has no macro, so the row cut does not change its layout. ``kgl_egress`` was
-laid out with rows cut 2 um around its macros.
+has no macro, so the row cut does not change its layout.
 
 The ``kgl_ctrl`` row is from commit a0f9315, whose controller RTL is the
 current one, run with ``NUM_CORES=4`` beside other builds. It is the largest
@@ -488,9 +493,10 @@ minutes and peaked at 4.5 GB. The earlier layout of
 commit 7c889a0, without the margin, had WC +411.9 / +19.5 ps and BC +894.9 /
 +19.2 ps.
 
-``make pnr-reset`` passes on the ``kgl_merge`` layout of commit e753b7b, on the
-``kgl_egress`` layout of commit 4778814 and on the ``kgl_blockbuild`` and
-``kgl_admit`` layouts of commit f098847. Every control output of the routed
+``make pnr-reset`` passes on every layout of the table: ``kgl_merge`` and
+``kgl_lane`` of commit e753b7b, ``kgl_egress`` of commit 7ecc618,
+``kgl_blockbuild`` and ``kgl_admit`` of commit f098847, ``kgl_ctrl`` of
+commit a0f9315 and ``kgl_coinc`` of commit 05737af. Every control output of the routed
 netlist is known at each of the 4 cycles in reset and the 32 cycles after
 it.
 
@@ -1147,16 +1153,12 @@ under Running, and at 16 blocks the same path has 613.0 ps.
 Not yet run
 -----------
 
-- ``make pnr`` has passed on every unit except ``kgl_lane``, which has not
-  been laid out, and ``kgl_egress`` ran before the row cut around macros. At
-  about 18 GB for the detailed routing of a unit this size, only one layout
-  can run at a time here.
-- ``make gate-test`` passed on commit f86719d (580 s). It covers one test on one seed at one build,
-  and only the synthesized netlist. No routed netlist of
-  ``kgl_top`` exists, because the chip is laid out unit by unit.
-- The reset check from X has run on the routed netlist of every unit except
-  ``kgl_lane``, which has been checked on its synthesized netlist of commit
-  6ec8af6 only.
+- ``make pnr`` lays out the units one by one at the smallest legal build.
+  No routed netlist of ``kgl_top`` exists, and the detailed routing of the
+  three largest units takes 14.7 to 17.3 GB, so only one of them can run at
+  a time here.
+- ``make gate-test`` covers one test on one seed at one build, and only the
+  synthesized netlist.
 - Synthesis is timed at the slow corner only. The fast corner and hold are
   checked only in the layout runs.
 - ``kgl_blockbuild`` has not been synthesized at 32 blocks, and
