@@ -1668,7 +1668,7 @@ row says otherwise:
      - ``make target3``
    * - the same, weights 1 to 8 over blocks 0 to 7 and again over 8 to 15
      - at most 5%
-     - 0.31% (1,000 to 7,992 snapshots per block in 25.4 ms)
+     - 0.26% (1,000 to 7,992 snapshots per block in 25.4 ms)
      - ``make target3``
    * - pulse rate on the flooded block, 200,000 instants
      - 20 M/s

@@ -148,7 +148,7 @@ names an earlier commit.
 | target 2, accepted singles at 8 M/s Poisson (7.93 and 8.17 M/s measured), 10 Gb/s link, seeds 1 and 2 | at least 10,000, pile-up the only loss | 10,541 and 10,486, no other loss | `make targets` |
 | target 2, pulses not accounted for per block, 10 Gb/s and throttled link | 0 | 0 | `make targets` |
 | target 2, throttled link, delivered singles plus `SINGLES_LIST_DROP` against `ACCEPTED` | equal | 3,633 + 931 = 4,564 and 3,687 + 828 = 4,515 | `make targets` |
-| target 3, largest deviation of a block's snapshot share from its weight's share, at least 1,000 snapshots per block | within 5% | 0.06% (one block at weight 3, fifteen at 2). The set with weights 1 to 8 gave 0.31% on commit e753b7b, before the snapshot scheduler change | `make target3` |
+| target 3, largest deviation of a block's snapshot share from its weight's share, at least 1,000 snapshots per block | within 5% | 0.06% (one block at weight 3, fifteen at 2), 0.26% (weights 1 to 8) | `make target3` |
 | singles-list share of each backlogged block against its weight's share, weights 1 to 8, and 17, 255, 0 and 1, seeds 1 and 2 | within 5% | 1.0000 of the weight share for every block in both sets (whole cycles of rounds), every pair within the bound of the rule | `kgl_top_list_shares` in `make test` |
 | snapshot share of each backlogged block in beats, weights 0, 255, 1 and 17, seeds 1 and 2 | within 5% | 0.9998 to 1.0000 of the weight share over 30 rounds | `kgl_top_snapshot_weights` in `make test` |
 | target 4, other blocks' singles and coincidences that differ from the run without the flood (20.15 M triggers/s, 200,000 instants) | 0 | 0 of 12,038 singles, 3,508 prompt and 1,362 delayed records | `make target4` |
