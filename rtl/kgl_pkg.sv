@@ -5,6 +5,7 @@ package kgl_pkg;
   localparam int unsigned MAX_BLOCKS = 32;
   localparam int unsigned MAX_SAMPLE_WIDTH = 16;
   localparam int unsigned BLOCK_W = 5;
+  localparam int unsigned RING_BLOCK_W = BLOCK_W + 1;
   localparam int unsigned CHANNELS = 4;
   localparam int unsigned CHANNEL_W = 2;
 
@@ -132,11 +133,20 @@ package kgl_pkg;
     kgl_flags_t flags;
   } kgl_single_t;
 
+  // Single of the ring stream, from kgl_cascade to kgl_coinc, with its global block
+  typedef struct packed {
+    kgl_time_t time_stamp;
+    logic [RING_BLOCK_W-1:0] block;
+    logic [CRYSTAL_W-1:0] crystal;
+    logic [ENERGY_W-1:0] energy;
+    kgl_flags_t flags;
+  } kgl_ring_single_t;
+
   // Coincidence record, from kgl_coinc to egress
   typedef struct packed {
     logic delayed;
-    kgl_single_t single_a;
-    kgl_single_t single_b;
+    kgl_ring_single_t single_a;
+    kgl_ring_single_t single_b;
     logic signed [DT_W-1:0] time_difference;
   } kgl_coinc_t;
 
@@ -193,7 +203,61 @@ package kgl_pkg;
     logic delayed_enable;
     logic [ENERGY_W-1:0] energy_low;
     logic [ENERGY_W-1:0] energy_high;
+    logic ring_enable;
+    logic ring_position;
   } kgl_coinc_cfg_t;
+
+  // Cascade port
+  localparam int unsigned CASC_SEQ_W = 16;
+  localparam int unsigned CASC_SLACK_W = 8;
+  localparam int unsigned CASC_SLACK_MIN = 48;
+  localparam int unsigned CASC_SLACK_RESET = 64;
+  localparam int unsigned CASC_DIGEST_W = 16;
+  localparam int unsigned CASC_GAPS = 4;
+  localparam int unsigned CASC_SEND_DEPTH = 16;
+  localparam int unsigned CASC_RECEIVE_DEPTH = 16;
+  localparam int unsigned CASC_HOLD_DEPTH = 64;
+  localparam int unsigned CASC_PROGRESS_PERIOD = 64;
+  localparam int unsigned CASC_PEER_IDLE_CYCLES = 256;
+  localparam int unsigned CASC_SPLIT_MARGIN = 4;
+  localparam logic [15:0] CASC_CRC_POLY = 16'h1021;
+  localparam logic [15:0] CASC_CRC_INIT = 16'hFFFF;
+
+  typedef enum logic [3:0] {
+    CASC_PACKET_SINGLE   = 4'd1,
+    CASC_PACKET_PROGRESS = 4'd2
+  } kgl_casc_packet_e;
+
+  // Run-static cascade settings from kgl_ctrl
+  typedef struct packed {
+    logic enable;
+    logic position;
+    logic [CASC_SLACK_W-1:0] slack;
+    logic [CASC_DIGEST_W-1:0] digest;
+  } kgl_casc_cfg_t;
+
+  // Span of time in which the remote stream may be incomplete, both ends included
+  typedef struct packed {
+    logic valid;
+    kgl_time_t first;
+    kgl_time_t last;
+  } kgl_gap_t;
+
+  // Cascade counter events, one record per cycle
+  typedef struct packed {
+    logic tx_single;
+    logic tx_drop;
+    logic rx_single;
+    logic rx_late;
+    logic rx_error;
+    logic [CASC_SEQ_W:0] rx_lost;
+  } kgl_casc_events_t;
+
+  typedef struct packed {
+    logic split;
+    logic peer_idle;
+    logic timeout;
+  } kgl_casc_status_t;
 
   // Lane events to the counters, one strobe per instant
   typedef struct packed {
@@ -251,6 +315,7 @@ package kgl_pkg;
     logic prompt;
     logic delayed;
     logic [1:0] killed;
+    logic [1:0] withheld;
     logic window_overflow;
     logic delay_drop;
   } kgl_coinc_events_t;
@@ -266,6 +331,29 @@ package kgl_pkg;
     kgl_count_t difference;
     difference = a - b;
     return difference[SAMPLE_COUNT_W-1];
+  endfunction
+
+  // CRC-16 of the cascade, polynomial 0x1021, data taken from its top bit down
+  function automatic logic [15:0] casc_crc16_word(input logic [15:0] crc, input logic [31:0] data);
+    logic [15:0] next;
+    next = crc;
+    for (int bit_index = 31; bit_index >= 0; bit_index--) begin
+      next = {next[14:0], 1'b0} ^ ((next[15] ^ data[bit_index]) ? CASC_CRC_POLY : 16'h0000);
+    end
+    return next;
+  endfunction
+
+  // Check code of a two-beat cascade packet over the header and bits 47:0 of the last beat
+  function automatic logic [15:0] casc_crc16_packet(input logic [63:0] header, input logic [47:0] last);
+    logic [15:0] next;
+    next = CASC_CRC_INIT;
+    for (int bit_index = 63; bit_index >= 0; bit_index--) begin
+      next = {next[14:0], 1'b0} ^ ((next[15] ^ header[bit_index]) ? CASC_CRC_POLY : 16'h0000);
+    end
+    for (int bit_index = 47; bit_index >= 0; bit_index--) begin
+      next = {next[14:0], 1'b0} ^ ((next[15] ^ last[bit_index]) ? CASC_CRC_POLY : 16'h0000);
+    end
+    return next;
   endfunction
 
 endpackage
