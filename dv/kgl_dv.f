@@ -23,4 +23,8 @@ dv/checkers/kgl_ctrl_bind.sv
 dv/checkers/kgl_merge_chk.sv
 dv/checkers/kgl_coinc_chk.sv
 dv/checkers/kgl_core_mc_bind.sv
+dv/checkers/kgl_cascade_send_chk.sv
+dv/checkers/kgl_cascade_receive_chk.sv
+dv/checkers/kgl_cascade_ring_chk.sv
+dv/checkers/kgl_cascade_bind.sv
 dv/checkers/kgl_top_chk.sv

@@ -17,6 +17,10 @@ rtl/core/kgl_admit_buffer.sv
 rtl/core/kgl_admit.sv
 rtl/core/kgl_merge_node.sv
 rtl/core/kgl_merge.sv
+rtl/core/kgl_cascade_send.sv
+rtl/core/kgl_cascade_receive.sv
+rtl/core/kgl_cascade_ring.sv
+rtl/core/kgl_cascade.sv
 rtl/core/kgl_coinc_best.sv
 rtl/core/kgl_coinc_window.sv
 rtl/core/kgl_coinc_delay.sv
@@ -47,6 +51,7 @@ rtl/ctrl/kgl_ctrl_time.sv
 rtl/ctrl/kgl_ctrl_event_bank.sv
 rtl/ctrl/kgl_ctrl_counters.sv
 rtl/ctrl/kgl_ctrl_frame.sv
+rtl/ctrl/kgl_ctrl_casc.sv
 rtl/ctrl/kgl_ctrl.sv
 // top
 rtl/top/kgl_top.sv
