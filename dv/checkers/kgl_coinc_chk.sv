@@ -2,48 +2,62 @@
 module kgl_coinc_chk
   import kgl_pkg::*;
 #(
-    parameter int unsigned NUM_BLOCKS = 16
+    parameter  int unsigned NUM_BLOCKS  = 16,
+    localparam int unsigned RING_BLOCKS = 2 * NUM_BLOCKS
 ) (
-    input logic                                               clk,
-    input logic                                               rst_n,
-    input kgl_coinc_cfg_t                                     ctrl_coinc_cfg,
-    input logic              [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] ctrl_coinc_pair_map,
-    input logic                                               merge_coinc_single_valid,
-    input kgl_single_t                                        merge_coinc_single,
-    input logic                                               coinc_merge_single_ready,
-    input kgl_time_t                                          merge_coinc_progress,
-    input logic                                               coinc_egress_prompt_valid,
-    input kgl_coinc_t                                         coinc_egress_prompt,
-    input logic                                               egress_coinc_prompt_ready,
-    input logic                                               coinc_egress_delayed_valid,
-    input kgl_coinc_t                                         coinc_egress_delayed,
-    input logic                                               egress_coinc_delayed_ready,
-    input kgl_coinc_events_t                                  coinc_ctrl_events,
-    input logic                                               coinc_ctrl_idle,
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input kgl_coinc_cfg_t                                       ctrl_coinc_cfg,
+    input logic              [RING_BLOCKS-1:0][RING_BLOCKS-1:0] ctrl_coinc_pair_map,
+    input logic                                                 casc_coinc_single_valid,
+    input kgl_ring_single_t                                     casc_coinc_single,
+    input logic                                                 coinc_casc_single_ready,
+    input kgl_time_t                                            casc_coinc_progress,
+    input kgl_gap_t          [  CASC_GAPS-1:0]                  casc_coinc_gap,
+    input logic                                                 coinc_egress_prompt_valid,
+    input kgl_coinc_t                                           coinc_egress_prompt,
+    input logic                                                 egress_coinc_prompt_ready,
+    input logic                                                 coinc_egress_delayed_valid,
+    input kgl_coinc_t                                           coinc_egress_delayed,
+    input logic                                                 egress_coinc_delayed_ready,
+    input kgl_coinc_events_t                                    coinc_ctrl_events,
+    input logic                                                 coinc_ctrl_idle,
 
     // Window internals: registered settings, and every single that enters
     // a window array, prompt first
-    input kgl_coinc_cfg_t                                  cfg,
-    input logic           [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] pair_map,
-    input logic           [           1:0]                 window_enter,
-    input kgl_single_t    [           1:0]                 window_enter_single,
-    input logic           [           1:0]                 window_enter_copy,
-    input kgl_time_t      [           1:0]                 window_enter_time,
-    input logic           [           1:0]                 window_idle,
-    input logic           [           1:0]                 window_report,
-    input logic           [           1:0]                 window_report_ready,
-    input kgl_coinc_t     [           1:0]                 window_report_record,
+    input kgl_coinc_cfg_t                                      cfg,
+    input logic             [RING_BLOCKS-1:0][RING_BLOCKS-1:0] pair_map,
+    input logic             [            1:0]                  window_enter,
+    input kgl_ring_single_t [            1:0]                  window_enter_single,
+    input logic             [            1:0]                  window_enter_copy,
+    input kgl_time_t        [            1:0]                  window_enter_time,
+    input logic             [            1:0]                  window_idle,
+    input logic             [            1:0]                  window_report,
+    input logic             [            1:0]                  window_report_ready,
+    input kgl_coinc_t       [            1:0]                  window_report_record,
+    input logic             [            1:0]                  window_withheld,
 
     // Delay unit internals: its merged stream, drop strobe, idle and delay
-    input logic        delay_valid,
-    input logic        delay_ready,
-    input kgl_single_t delay_single,
-    input logic        delay_copy,
-    input kgl_time_t   delay_stream_time,
-    input logic        delay_drop,
-    input logic        delay_idle,
-    input kgl_time_t   delay_offset
+    input logic             delay_valid,
+    input logic             delay_ready,
+    input kgl_ring_single_t delay_single,
+    input logic             delay_copy,
+    input kgl_time_t        delay_stream_time,
+    input logic             delay_drop,
+    input logic             delay_idle,
+    input kgl_time_t        delay_offset
 );
+
+  logic position;
+  logic gap_rule;
+
+  assign position = cfg.ring_enable && cfg.ring_position;
+  assign gap_rule = cfg.ring_enable &&
+      (cfg.policy == POLICY_KILL_ALL || cfg.policy == POLICY_HIGHEST);
+
+  function automatic logic owned(input logic [RING_BLOCK_W-1:0] block);
+    return (32'(block) >= NUM_BLOCKS) == position;
+  endfunction
 
   kgl_time_t              delay_time;
   logic        [DT_W-1:0] window;
@@ -119,7 +133,10 @@ module kgl_coinc_chk
   a_prompt_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       coinc_egress_prompt_valid |-> !coinc_egress_prompt.delayed &&
-      coinc_egress_prompt.single_a.block != coinc_egress_prompt.single_b.block);
+      coinc_egress_prompt.single_a.block != coinc_egress_prompt.single_b.block &&
+      owned(
+      coinc_egress_prompt.single_a.block
+  ));
   a_prompt_difference :
   assert property (@(posedge clk) disable iff (!rst_n)
       coinc_egress_prompt_valid |-> coinc_egress_prompt.time_difference == prompt_difference &&
@@ -133,8 +150,8 @@ module kgl_coinc_chk
 
   // Prompt records in merged order of B, then of A, so no pair comes twice
   kgl_time_t prompt_last_a_q;
-  logic [BLOCK_W-1:0] prompt_last_block_a_q;
-  logic [BLOCK_W-1:0] prompt_last_block_b_q;
+  logic [RING_BLOCK_W-1:0] prompt_last_block_a_q;
+  logic [RING_BLOCK_W-1:0] prompt_last_block_b_q;
   logic prompt_b_after;
   logic prompt_b_same;
   logic prompt_a_after;
@@ -166,7 +183,10 @@ module kgl_coinc_chk
   a_delayed_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       coinc_egress_delayed_valid |-> coinc_egress_delayed.delayed &&
-      coinc_egress_delayed.single_a.block < coinc_egress_delayed.single_b.block);
+      coinc_egress_delayed.single_a.block < coinc_egress_delayed.single_b.block &&
+      owned(
+      coinc_egress_delayed.single_a.block
+  ));
   a_delayed_difference :
   assert property (@(posedge clk) disable iff (!rst_n)
       coinc_egress_delayed_valid |-> coinc_egress_delayed.time_difference == delayed_difference &&
@@ -189,25 +209,25 @@ module kgl_coinc_chk
   // records have gone, it must have had as many as the policy owes it. The
   // history is cleared while the window is idle, because a time base load
   // can only happen then.
-  localparam int unsigned HISTORY = 8 * NUM_BLOCKS;
+  localparam int unsigned HISTORY = 8 * RING_BLOCKS;
   localparam int unsigned HISTORY_W = $clog2(HISTORY);
-  localparam int unsigned BLOCK_INDEX_W = $clog2(NUM_BLOCKS);
+  localparam int unsigned BLOCK_INDEX_W = $clog2(RING_BLOCKS);
   localparam int unsigned SEQ_W = 32;
   localparam int unsigned REPORTED_W = 8;
 
   typedef struct packed {
-    logic                  valid;
-    logic                  checked;
-    logic                  copy;
-    logic [SEQ_W-1:0]      seq;
-    kgl_time_t             stream_time;
-    logic [BLOCK_W-1:0]    block;
-    logic [ENERGY_W-1:0]   energy;
-    logic [1:0]            partners;
-    logic                  best_valid;
-    logic [SEQ_W-1:0]      best_seq;
-    logic [ENERGY_W-1:0]   best_energy;
-    logic [REPORTED_W-1:0] reported;
+    logic                    valid;
+    logic                    checked;
+    logic                    copy;
+    logic [SEQ_W-1:0]        seq;
+    kgl_time_t               stream_time;
+    logic [RING_BLOCK_W-1:0] block;
+    logic [ENERGY_W-1:0]     energy;
+    logic [1:0]              partners;
+    logic                    best_valid;
+    logic [SEQ_W-1:0]        best_seq;
+    logic [ENERGY_W-1:0]     best_energy;
+    logic [REPORTED_W-1:0]   reported;
   } history_t;
 
   localparam logic [1:0] PARTNERS_MANY = 2'd2;
@@ -222,6 +242,11 @@ module kgl_coinc_chk
         pair_map[BLOCK_INDEX_W'(first.block)][BLOCK_INDEX_W'(second.block)] &&
         pair_map[BLOCK_INDEX_W'(second.block)][BLOCK_INDEX_W'(first.block)] && (!delayed || (first.copy != second.copy)) &&
         (span <= kgl_time_t'(cfg.window));
+  endfunction
+
+  function automatic logic policy_candidate(input history_t first, input history_t second,
+                                            input logic delayed);
+    return partners_in_window(first, second, delayed);
   endfunction
 
   // Whether the policy reports the pair, ahead of the block order of a
@@ -244,14 +269,22 @@ module kgl_coinc_chk
     endcase
   endfunction
 
+  // Delayed pairs in block order, and only pairs whose A is owned
   function automatic logic block_order(input history_t first, input history_t second,
                                        input logic delayed);
-    return !delayed || (first.copy ? first.block < second.block : second.block < first.block);
+    if (!delayed) begin
+      return owned(first.block);
+    end
+    return first.copy ? first.block < second.block && owned(
+        first.block
+    ) : second.block < first.block && owned(
+        second.block
+    );
   endfunction
 
   for (genvar kind = 0; kind < 2; kind++) begin : g_window
     localparam logic DELAYED = kind == 1;
-    localparam int unsigned RING = 1 << $clog2((kind + 1) * NUM_BLOCKS);
+    localparam int unsigned RING = 1 << $clog2((kind + 1) * RING_BLOCKS);
 
     typedef struct packed {
       logic                 found;
@@ -279,7 +312,7 @@ module kgl_coinc_chk
     logic [SEQ_W-1:0] earlier_seq;
 
     function automatic lookup_t find(input logic copy, input kgl_time_t stream_time,
-                                     input logic [BLOCK_W-1:0] block);
+                                     input logic [RING_BLOCK_W-1:0] block);
       lookup_t result;
       result = '0;
       for (int entry = 0; entry < int'(HISTORY); entry++) begin
@@ -321,8 +354,12 @@ module kgl_coinc_chk
       return owed;
     endfunction
 
-    assign sent   = DELAYED ? delayed_sent : prompt_sent;
-    assign pushed = window_report[kind] && window_report_ready[kind];
+    assign sent = DELAYED ? delayed_sent : prompt_sent;
+    // A withheld pair that the policy would report stands for its record
+    assign pushed = (window_report[kind] && window_report_ready[kind]) ||
+        (window_withheld[kind] && pushed_a.found && pushed_b.found && policy_reports(
+        history_q[pushed_a.index], history_q[pushed_b.index], DELAYED
+    ));
     assign record = DELAYED ? coinc_egress_delayed : coinc_egress_prompt;
 
     always_comb begin
@@ -446,6 +483,15 @@ module kgl_coinc_chk
         single_a, single_b, DELAYED
     ));
 
+    a_withheld_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        window_withheld[kind] |-> gap_rule && !window_report[kind] && pushed_a.found &&
+        pushed_b.found && policy_candidate(
+        history_q[pushed_a.index], history_q[pushed_b.index], DELAYED
+    ) && block_order(
+        history_q[pushed_a.index], history_q[pushed_b.index], DELAYED
+    ));
+
     a_report_known :
     assert property (@(posedge clk) disable iff (!rst_n)
         pushed |-> pushed_a.found && pushed_b.found);
@@ -471,24 +517,24 @@ module kgl_coinc_chk
   localparam int unsigned LINE_ADDR_W = $clog2(LINE_DEPTH);
   localparam int unsigned LINE_COUNT_W = LINE_ADDR_W + 1;
 
-  kgl_single_t                    line_q            [LINE_DEPTH];
-  logic        [ LINE_ADDR_W-1:0] line_first_q;
-  logic        [ LINE_ADDR_W-1:0] line_next_q;
-  logic        [LINE_COUNT_W-1:0] line_held_q;
-  logic                           line_full;
-  kgl_time_t                      line_oldest;
-  logic                           delay_sent;
-  logic                           original_out;
-  logic                           copy_out;
-  logic                           line_copied;
-  logic                           delay_seen_q;
-  kgl_time_t                      delay_last_q;
-  logic                           delay_last_copy_q;
+  kgl_ring_single_t                    line_q            [LINE_DEPTH];
+  logic             [ LINE_ADDR_W-1:0] line_first_q;
+  logic             [ LINE_ADDR_W-1:0] line_next_q;
+  logic             [LINE_COUNT_W-1:0] line_held_q;
+  logic                                line_full;
+  kgl_time_t                           line_oldest;
+  logic                                delay_sent;
+  logic                                original_out;
+  logic                                copy_out;
+  logic                                line_copied;
+  logic                                delay_seen_q;
+  kgl_time_t                           delay_last_q;
+  logic                                delay_last_copy_q;
 
   assign delay_sent = delay_valid && delay_ready;
   assign original_out = delay_sent && !delay_copy && cfg.delayed_enable;
   assign copy_out = delay_sent && delay_copy;
-  assign line_copied = original_out && !delay_drop;
+  assign line_copied = original_out && !line_full;
   assign line_full = line_held_q == LINE_COUNT_W'(LINE_DEPTH);
   assign line_oldest = line_q[line_first_q].time_stamp + delay_offset;
 
@@ -538,7 +584,14 @@ module kgl_coinc_chk
       line_oldest, delay_single.time_stamp
   ));
   a_delay_drop_full :
-  assert property (@(posedge clk) disable iff (!rst_n) delay_drop |-> original_out && line_full);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delay_drop |-> original_out && line_full && owned(
+      delay_single.block
+  ));
+  a_delay_drop_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) original_out && line_full && owned(
+      delay_single.block
+  ) |-> delay_drop);
   a_delay_copy_room :
   assert property (@(posedge clk) disable iff (!rst_n) original_out && !line_full |-> !delay_drop);
   a_delay_idle_empty :
@@ -547,6 +600,8 @@ module kgl_coinc_chk
   // Counter strobes
   a_killed_range :
   assert property (@(posedge clk) disable iff (!rst_n) coinc_ctrl_events.killed != 2'd3);
+  a_withheld_range :
+  assert property (@(posedge clk) disable iff (!rst_n) coinc_ctrl_events.withheld != 2'd3);
   a_record_strobes :
   assert property (@(posedge clk) disable iff (!rst_n) coinc_ctrl_events.prompt == $past(
       prompt_sent
@@ -561,7 +616,7 @@ module kgl_coinc_chk
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
-        coinc_merge_single_ready,
+        coinc_casc_single_ready,
         coinc_egress_prompt_valid,
         coinc_egress_delayed_valid,
         coinc_ctrl_events,
@@ -576,11 +631,11 @@ module kgl_coinc_chk
 
   a_reset_quiet :
   assert property (@(posedge clk)
-      reset_seen && !rst_n |-> !coinc_merge_single_ready && !coinc_egress_prompt_valid &&
+      reset_seen && !rst_n |-> !coinc_casc_single_ready && !coinc_egress_prompt_valid &&
       !coinc_egress_delayed_valid);
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_coinc_pair_map, merge_coinc_single_valid, merge_coinc_single,
-                           merge_coinc_progress};
+  assign unused_inputs = ^{ctrl_coinc_pair_map, casc_coinc_single_valid, casc_coinc_single,
+                           casc_coinc_progress, casc_coinc_gap};
 
 endmodule

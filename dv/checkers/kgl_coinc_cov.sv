@@ -2,14 +2,14 @@
 module kgl_coinc_cov
   import kgl_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        delayed_enable,
-    input logic        delay_valid,
-    input logic        delay_ready,
-    input kgl_single_t delay_single,
-    input logic        delay_copy,
-    input kgl_time_t   delay_stream_time,
+    input logic             clk,
+    input logic             rst_n,
+    input logic             delayed_enable,
+    input logic             delay_valid,
+    input logic             delay_ready,
+    input kgl_ring_single_t delay_single,
+    input logic             delay_copy,
+    input kgl_time_t        delay_stream_time,
 
     // Line model of the coincidence checker
     input logic      line_full,

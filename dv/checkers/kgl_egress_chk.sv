@@ -163,7 +163,7 @@ module kgl_egress_chk
   a_coinc_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_sent && (beat_type == PACKET_PROMPT || beat_type == PACKET_DELAYED) |->
-      (beat_index == 0 ? m_axis_tdata[25:0] == '0 :
+      (beat_index == 0 ? m_axis_tdata[23:0] == '0 :
        beat_index == 1 ? m_axis_tdata[55:54] == '0 : m_axis_tdata[15:0] == '0));
   a_snapshot_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -259,9 +259,9 @@ module kgl_egress_chk
       2'd0: begin
         beat[63:60] = kind;
         beat[59:52] = 8'd3;
-        beat[51:47] = record.single_a.block;
-        beat[46:42] = record.single_b.block;
-        beat[41:26] = record.time_difference;
+        beat[51:46] = record.single_a.block;
+        beat[45:40] = record.single_b.block;
+        beat[39:24] = record.time_difference;
       end
       2'd1: begin
         beat[63:56] = record.single_a.crystal;

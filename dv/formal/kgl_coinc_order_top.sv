@@ -31,8 +31,8 @@ module kgl_coinc_order_top
   // in block order, and every single carries its place in the stream
   logic in_ready;
   logic pending_q;
-  kgl_single_t pending_single_q;
-  kgl_single_t next_single;
+  kgl_ring_single_t pending_single_q;
+  kgl_ring_single_t next_single;
   logic [SEQ_W-1:0] seq_q;
   kgl_time_t last_time_q;
   logic [1:0] last_block_q;
@@ -45,7 +45,7 @@ module kgl_coinc_order_top
   always_comb begin
     next_single            = '0;
     next_single.time_stamp = last_time_q + STEP * kgl_time_t'(single_step);
-    next_single.block      = BLOCK_W'(single_block);
+    next_single.block      = RING_BLOCK_W'(single_block);
     next_single.crystal    = CRYSTAL_W'(seq_q);
   end
 
@@ -86,36 +86,47 @@ module kgl_coinc_order_top
     end
   end
 
-  logic out_valid;
+  logic       out_valid;
   kgl_coinc_t record;
-  logic killed;
-  logic overflow;
-  logic idle;
+  logic       killed;
+  logic       overflow;
+  logic       idle;
+
+  // Every block is owned and no gap is open
+  logic       withheld;
+  kgl_time_t  decided_progress;
 
   kgl_coinc_window #(
-      .NUM_BLOCKS(NUM_BLOCKS),
-      .DELAYED   (1'b0)
+      .NUM_BLOCKS  (NUM_BLOCKS),
+      .LOCAL_BLOCKS(NUM_BLOCKS),
+      .GAP_SPANS   (1),
+      .DELAYED     (1'b0)
   ) u_window (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .enable        (1'b1),
-      .policy        (POLICY_ALL_PAIRS),
-      .window        (WINDOW),
-      .energy_low    ('0),
-      .energy_high   ('1),
-      .pair_map      ('1),
-      .in_valid      (pending_q),
-      .in_ready      (in_ready),
-      .in_single     (pending_single_q),
-      .in_copy       (1'b0),
-      .in_time       (pending_single_q.time_stamp),
-      .in_progress   (progress_q),
-      .out_valid     (out_valid),
-      .out_ready     (out_ready),
-      .out_record    (record),
-      .event_killed  (killed),
-      .event_overflow(overflow),
-      .idle          (idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (1'b1),
+      .policy          (POLICY_ALL_PAIRS),
+      .window          (WINDOW),
+      .energy_low      ('0),
+      .energy_high     ('1),
+      .pair_map        ('1),
+      .position        (1'b0),
+      .gap_enable      (1'b0),
+      .gaps            ('0),
+      .in_valid        (pending_q),
+      .in_ready        (in_ready),
+      .in_single       (pending_single_q),
+      .in_copy         (1'b0),
+      .in_time         (pending_single_q.time_stamp),
+      .in_progress     (progress_q),
+      .out_valid       (out_valid),
+      .out_ready       (out_ready),
+      .out_record      (record),
+      .event_killed    (killed),
+      .event_withheld  (withheld),
+      .event_overflow  (overflow),
+      .decided_progress(decided_progress),
+      .idle            (idle)
   );
 
   // Records in stream order of B, then of A, so no pair twice
@@ -155,6 +166,6 @@ module kgl_coinc_order_top
   ) && (record_span <= kgl_time_t'(WINDOW)) && (record.time_difference == DT_W'(record_span))));
 
   logic unused_outputs;
-  assign unused_outputs = ^{killed, overflow, idle, running};
+  assign unused_outputs = ^{killed, withheld, overflow, decided_progress, idle, running};
 
 endmodule

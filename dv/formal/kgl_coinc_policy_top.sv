@@ -38,20 +38,21 @@ module kgl_coinc_policy_top
   );
 
   // Stream, with the copies merged in for the delayed window
-  logic                                   in_valid;
-  logic                                   in_ready;
-  kgl_single_t                            in_single;
-  logic                                   in_copy;
-  kgl_time_t                              in_time;
-  kgl_time_t                              progress;
-  logic                                   accepted;
-  logic        [SINGLES-1:0]              taken;
-  logic        [SINGLES-1:0]              copy_taken;
-  logic        [SINGLES-1:0][STEPS_W-1:0] steps;
-  logic        [SINGLES-1:0][        1:0] blocks;
-  logic        [SINGLES-1:0][        1:0] energies;
-  logic        [SINGLES-1:0][PLACE_W-1:0] places;
-  logic        [SINGLES-1:0][PLACE_W-1:0] copy_places;
+  logic                                        in_valid;
+  logic                                        in_ready;
+  kgl_single_t                                 stream_single;
+  kgl_ring_single_t                            in_single;
+  logic                                        in_copy;
+  kgl_time_t                                   in_time;
+  kgl_time_t                                   progress;
+  logic                                        accepted;
+  logic             [SINGLES-1:0]              taken;
+  logic             [SINGLES-1:0]              copy_taken;
+  logic             [SINGLES-1:0][STEPS_W-1:0] steps;
+  logic             [SINGLES-1:0][        1:0] blocks;
+  logic             [SINGLES-1:0][        1:0] energies;
+  logic             [SINGLES-1:0][PLACE_W-1:0] places;
+  logic             [SINGLES-1:0][PLACE_W-1:0] copy_places;
 
   kgl_formal_stream #(
       .SINGLES  (SINGLES),
@@ -69,7 +70,7 @@ module kgl_coinc_policy_top
       .progress_step(progress_step),
       .out_valid    (in_valid),
       .out_ready    (in_ready),
-      .out_single   (in_single),
+      .out_single   (stream_single),
       .out_copy     (in_copy),
       .out_time     (in_time),
       .progress     (progress),
@@ -89,31 +90,50 @@ module kgl_coinc_policy_top
   logic       overflow;
   logic       idle;
 
+  // Every block is owned and no gap is open
+  logic       withheld;
+  kgl_time_t  decided_progress;
+
   kgl_coinc_window #(
-      .NUM_BLOCKS(NUM_BLOCKS),
-      .DELAYED   (DELAYED)
+      .NUM_BLOCKS  (NUM_BLOCKS),
+      .LOCAL_BLOCKS(NUM_BLOCKS),
+      .GAP_SPANS   (1),
+      .DELAYED     (DELAYED)
   ) u_window (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .enable        (1'b1),
-      .policy        (kgl_policy_e'(POLICY)),
-      .window        (COINC_WINDOW_W'(WINDOW)),
-      .energy_low    ('0),
-      .energy_high   ('1),
-      .pair_map      ('1),
-      .in_valid      (in_valid),
-      .in_ready      (in_ready),
-      .in_single     (in_single),
-      .in_copy       (in_copy),
-      .in_time       (in_time),
-      .in_progress   (progress),
-      .out_valid     (out_valid),
-      .out_ready     (out_ready),
-      .out_record    (record),
-      .event_killed  (killed),
-      .event_overflow(overflow),
-      .idle          (idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (1'b1),
+      .policy          (kgl_policy_e'(POLICY)),
+      .window          (COINC_WINDOW_W'(WINDOW)),
+      .energy_low      ('0),
+      .energy_high     ('1),
+      .pair_map        ('1),
+      .position        (1'b0),
+      .gap_enable      (1'b0),
+      .gaps            ('0),
+      .in_valid        (in_valid),
+      .in_ready        (in_ready),
+      .in_single       (in_single),
+      .in_copy         (in_copy),
+      .in_time         (in_time),
+      .in_progress     (progress),
+      .out_valid       (out_valid),
+      .out_ready       (out_ready),
+      .out_record      (record),
+      .event_killed    (killed),
+      .event_withheld  (withheld),
+      .event_overflow  (overflow),
+      .decided_progress(decided_progress),
+      .idle            (idle)
   );
+
+  assign in_single = '{
+          time_stamp: stream_single.time_stamp,
+          block: RING_BLOCK_W'(stream_single.block),
+          crystal: stream_single.crystal,
+          energy: stream_single.energy,
+          flags: stream_single.flags
+      };
 
   // Candidates between single A (row) and single B (column). In the prompt
   // window both are originals, A the earlier. In the delayed window A is the
@@ -173,8 +193,8 @@ module kgl_coinc_policy_top
       (DELAYED || (record_a < record_b));
   assign record_fields = (record.single_a.time_stamp == times[record_a]) &&
       (record.single_b.time_stamp == times[record_b]) &&
-      (record.single_a.block == BLOCK_W'(blocks[record_a])) &&
-      (record.single_b.block == BLOCK_W'(blocks[record_b])) &&
+      (record.single_a.block == RING_BLOCK_W'(blocks[record_a])) &&
+      (record.single_b.block == RING_BLOCK_W'(blocks[record_b])) &&
       (record.single_a.energy == ENERGY_W'(energies[record_a])) &&
       (record.single_b.energy == ENERGY_W'(energies[record_b])) &&
       (record.delayed == DELAYED) &&
@@ -207,6 +227,7 @@ module kgl_coinc_policy_top
   );
 
   logic unused;
-  assign unused = running;
+  assign unused = ^{running, withheld, decided_progress, stream_single.position_x,
+                    stream_single.position_y};
 
 endmodule

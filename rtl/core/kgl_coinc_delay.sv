@@ -7,26 +7,29 @@
 // those at or after the original's time.
 module kgl_coinc_delay
   import kgl_pkg::*;
-(
+#(
+    parameter int unsigned LOCAL_BLOCKS = 16
+) (
     input logic clk,
     input logic rst_n,
 
     input logic      enable,
     input kgl_time_t delay_time,
+    input logic      position,
 
     // Originals in merged order
-    input  logic        in_valid,
-    output logic        in_ready,
-    input  kgl_single_t in_single,
-    input  kgl_time_t   in_progress,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  kgl_ring_single_t in_single,
+    input  kgl_time_t        in_progress,
 
     // Originals and copies in merged order
-    output logic        out_valid,
-    input  logic        out_ready,
-    output kgl_single_t out_single,
-    output logic        out_copy,
-    output kgl_time_t   out_time,
-    output kgl_time_t   out_progress,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output kgl_ring_single_t out_single,
+    output logic             out_copy,
+    output kgl_time_t        out_time,
+    output kgl_time_t        out_progress,
 
     output logic event_drop,
     output logic idle
@@ -40,17 +43,17 @@ module kgl_coinc_delay
   localparam int unsigned HEAD_LIMIT = 3;
 
   typedef struct packed {
-    kgl_single_t single;
-    kgl_time_t   delayed_time;
+    kgl_ring_single_t single;
+    kgl_time_t delayed_time;
   } copy_t;
 
   // Originals
-  logic        original_valid;
-  kgl_single_t original;
-  logic        original_take;
+  logic             original_valid;
+  kgl_ring_single_t original;
+  logic             original_take;
 
   kgl_skid #(
-      .WIDTH($bits(kgl_single_t))
+      .WIDTH($bits(kgl_ring_single_t))
   ) u_original_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -63,24 +66,26 @@ module kgl_coinc_delay
   );
 
   // Delay line RAM
-  logic        [ LINE_ADDR_W-1:0] write_addr_q;
-  logic        [ LINE_ADDR_W-1:0] read_addr_q;
-  logic        [LINE_COUNT_W-1:0] held_q;
-  logic        [LINE_COUNT_W-1:0] unread_q;
-  logic                           line_copy;
-  logic                           line_write_q;
-  kgl_single_t                    line_write_data_q;
-  logic                           line_read;
-  logic                           read_landing_q;
-  kgl_single_t                    line_data;
-  logic                           copy_take;
+  logic             [ LINE_ADDR_W-1:0] write_addr_q;
+  logic             [ LINE_ADDR_W-1:0] read_addr_q;
+  logic             [LINE_COUNT_W-1:0] held_q;
+  logic             [LINE_COUNT_W-1:0] unread_q;
+  logic                                line_copy;
+  logic                                line_write_q;
+  kgl_ring_single_t                    line_write_data_q;
+  logic                                line_read;
+  logic                                read_landing_q;
+  kgl_ring_single_t                    line_data;
+  logic                                copy_take;
 
-  assign line_copy  = original_take && enable && (held_q != LINE_COUNT_W'(LINE_DEPTH));
-  assign event_drop = original_take && enable && (held_q == LINE_COUNT_W'(LINE_DEPTH));
+  assign line_copy = original_take && enable && (held_q != LINE_COUNT_W'(LINE_DEPTH));
+  // Every single is copied, but only the chip that owns it counts its drop
+  assign event_drop = original_take && enable && (held_q == LINE_COUNT_W'(LINE_DEPTH)) &&
+      ((32'(original.block) >= LOCAL_BLOCKS) == position);
 
   kgl_ram_1r1w #(
       .DEPTH(LINE_DEPTH),
-      .WIDTH($bits(kgl_single_t))
+      .WIDTH($bits(kgl_ring_single_t))
   ) u_line (
       .clk    (clk),
       .wr_en  (line_write_q),
@@ -148,7 +153,7 @@ module kgl_coinc_delay
   // The copy decision waits on the merge, so the write is registered and
   // lands a cycle later. The copy counts as held at once and as unread only
   // once it has landed. The data follows every waiting original, which keeps
-  // the decision off the enable of 99 flops.
+  // the decision off the enable of 88 flops.
   always_ff @(posedge clk) begin
     if (original_valid) begin
       line_write_data_q <= original;

@@ -7,8 +7,10 @@
 module kgl_coinc_window
   import kgl_pkg::*;
 #(
-    parameter int unsigned NUM_BLOCKS = 16,
-    parameter bit          DELAYED    = 1'b0
+    parameter int unsigned NUM_BLOCKS   = 32,
+    parameter int unsigned LOCAL_BLOCKS = 16,
+    parameter int unsigned GAP_SPANS    = 4,
+    parameter bit          DELAYED      = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,23 +22,32 @@ module kgl_coinc_window
     input logic        [      ENERGY_W-1:0]                 energy_low,
     input logic        [      ENERGY_W-1:0]                 energy_high,
     input logic        [    NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] pair_map,
+    input logic                                             position,
+    input logic                                             gap_enable,
+
+    // Gaps widened by the window on both sides, so a span meets one when
+    // its earlier time is at or below the end and its later time at or
+    // above the start
+    input kgl_gap_t [GAP_SPANS-1:0] gaps,
 
     // Stream in merged order; a copy carries its delayed time in in_time
-    input  logic        in_valid,
-    output logic        in_ready,
-    input  kgl_single_t in_single,
-    input  logic        in_copy,
-    input  kgl_time_t   in_time,
-    input  kgl_time_t   in_progress,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  kgl_ring_single_t in_single,
+    input  logic             in_copy,
+    input  kgl_time_t        in_time,
+    input  kgl_time_t        in_progress,
 
     // Records
     output logic       out_valid,
     input  logic       out_ready,
     output kgl_coinc_t out_record,
 
-    output logic event_killed,
-    output logic event_overflow,
-    output logic idle
+    output logic      event_killed,
+    output logic      event_withheld,
+    output logic      event_overflow,
+    output kgl_time_t decided_progress,
+    output logic      idle
 );
 
   localparam int unsigned KINDS = DELAYED ? 2 : 1;
@@ -49,12 +60,17 @@ module kgl_coinc_window
   localparam int unsigned BLOCK_INDEX_W = $clog2(NUM_BLOCKS);
 
   typedef struct packed {
-    kgl_single_t single;
-    logic        copy;
-    kgl_time_t   stream_time;
+    kgl_ring_single_t single;
+    logic             copy;
+    kgl_time_t        stream_time;
   } item_t;
 
   typedef logic [BLOCK_INDEX_W-1:0] block_index_t;
+
+  // The chip owns the ring blocks of its position
+  function automatic logic owned(input logic [RING_BLOCK_W-1:0] block);
+    return (32'(block) >= LOCAL_BLOCKS) == position;
+  endfunction
   typedef logic [1:0] partners_t;
   localparam partners_t PARTNERS_ONE = 2'd1;
   localparam partners_t PARTNERS_MANY = 2'd2;
@@ -86,37 +102,37 @@ module kgl_coinc_window
   // Window array
   // Every array here is packed, because the entries are compared in parallel
   // and synthesis must see flops rather than infer a memory.
-  logic        [ENTRIES-1:0]                              alive_q;
-  kgl_single_t [ENTRIES-1:0]                              entry_single_q;
-  kgl_time_t   [ENTRIES-1:0]                              entry_time;
-  logic        [ENTRIES-1:0]                              entry_copy_q;
-  logic        [ENTRIES-1:0]                              entry_wrap_q;
-  logic        [ENTRIES-1:0][   ENTRIES-1:0]              earlier_mask_q;
-  partners_t   [ENTRIES-1:0]                              earlier_count_q;
-  partners_t   [ENTRIES-1:0]                              later_count_q;
-  logic        [ENTRIES-1:0]                              best_earlier_valid_q;
-  logic        [ENTRIES-1:0][   INDEX_W-1:0]              best_earlier_index_q;
-  logic        [ENTRIES-1:0][  ENERGY_W-1:0]              best_earlier_energy_q;
-  logic        [ENTRIES-1:0]                              best_later_valid_q;
-  logic        [ENTRIES-1:0][   INDEX_W-1:0]              best_later_index_q;
-  logic        [ENTRIES-1:0][  ENERGY_W-1:0]              best_later_energy_q;
-  logic        [ENTRIES-1:0][  ENERGY_W-1:0]              entry_energy;
-  logic        [ENTRIES-1:0][     SEQ_W-1:0]              entry_seq;
+  logic             [ENTRIES-1:0]                              alive_q;
+  kgl_ring_single_t [ENTRIES-1:0]                              entry_single_q;
+  kgl_time_t        [ENTRIES-1:0]                              entry_time;
+  logic             [ENTRIES-1:0]                              entry_copy_q;
+  logic             [ENTRIES-1:0]                              entry_wrap_q;
+  logic             [ENTRIES-1:0][   ENTRIES-1:0]              earlier_mask_q;
+  partners_t        [ENTRIES-1:0]                              earlier_count_q;
+  partners_t        [ENTRIES-1:0]                              later_count_q;
+  logic             [ENTRIES-1:0]                              best_earlier_valid_q;
+  logic             [ENTRIES-1:0][   INDEX_W-1:0]              best_earlier_index_q;
+  logic             [ENTRIES-1:0][  ENERGY_W-1:0]              best_earlier_energy_q;
+  logic             [ENTRIES-1:0]                              best_later_valid_q;
+  logic             [ENTRIES-1:0][   INDEX_W-1:0]              best_later_index_q;
+  logic             [ENTRIES-1:0][  ENERGY_W-1:0]              best_later_energy_q;
+  logic             [ENTRIES-1:0][  ENERGY_W-1:0]              entry_energy;
+  logic             [ENTRIES-1:0][     SEQ_W-1:0]              entry_seq;
 
-  logic        [  SEQ_W-1:0]                              write_ptr_q;
-  logic        [  SEQ_W-1:0]                              close_ptr_q;
-  logic        [  SEQ_W-1:0]                              free_ptr_q;
-  logic        [INDEX_W-1:0]                              write_index;
-  logic        [INDEX_W-1:0]                              close_index;
-  logic        [INDEX_W-1:0]                              free_index;
-  logic                                                   ring_full;
+  logic             [  SEQ_W-1:0]                              write_ptr_q;
+  logic             [  SEQ_W-1:0]                              close_ptr_q;
+  logic             [  SEQ_W-1:0]                              free_ptr_q;
+  logic             [INDEX_W-1:0]                              write_index;
+  logic             [INDEX_W-1:0]                              close_index;
+  logic             [INDEX_W-1:0]                              free_index;
+  logic                                                        ring_full;
 
   // Last entry of each block and kind, for the overflow rule
-  kgl_time_t   [  KINDS-1:0][NUM_BLOCKS-1:0]              last_time_q;
-  logic        [  KINDS-1:0][NUM_BLOCKS-1:0]              last_valid_q;
-  logic        [  KINDS-1:0][NUM_BLOCKS-1:0][INDEX_W-1:0] last_index_q;
+  kgl_time_t        [  KINDS-1:0][NUM_BLOCKS-1:0]              last_time_q;
+  logic             [  KINDS-1:0][NUM_BLOCKS-1:0]              last_valid_q;
+  logic             [  KINDS-1:0][NUM_BLOCKS-1:0][INDEX_W-1:0] last_index_q;
 
-  kgl_time_t                                              skid_last_time;
+  kgl_time_t                                                   skid_last_time;
 
   assign skid_last_time = last_time_q[skid_kind][block_index_t'(skid_item.single.block)];
   assign write_index = write_ptr_q[INDEX_W-1:0];
@@ -172,7 +188,7 @@ module kgl_coinc_window
   assign load_s1 = skid_valid && (!valid_s1 || move_s1) && !same_as_s1 && !same_as_s2;
   assign skid_ready = load_s1;
 
-  assign event_overflow = move_s2 && takes_part_s2 && overflow_s2;
+  assign event_overflow = move_s2 && takes_part_s2 && overflow_s2 && owned(item_s2.single.block);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,7 +220,7 @@ module kgl_coinc_window
       for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
         allowed_s1[block] <= pair_map[block_index_t'(skid_item.single.block)][block] &&
             pair_map[block][block_index_t'(skid_item.single.block)] &&
-            (BLOCK_W'(block) != skid_item.single.block);
+            (RING_BLOCK_W'(block) != skid_item.single.block);
       end
     end
     if (move_s1) begin
@@ -363,8 +379,8 @@ module kgl_coinc_window
   logic                     valid_y;
   logic       [INDEX_W-1:0] earlier_y;
   logic       [INDEX_W-1:0] later_y;
-  logic                     report_y;
-  logic                     killed_y;
+  logic                     pass_y;
+  logic                     counted_y;
   logic                     advance_y;
   logic                     free_y;
   kgl_coinc_t               record_y;
@@ -448,7 +464,6 @@ module kgl_coinc_window
   endfunction
 
   always_comb begin
-    logic               pass;
     logic               earlier_is_a;
     logic [INDEX_W-1:0] index_a;
     logic [INDEX_W-1:0] index_b;
@@ -456,53 +471,132 @@ module kgl_coinc_window
 
     unique case (policy)
       POLICY_KILL_ALL: begin
-        pass = (partner_total(earlier_count_q[earlier_y], later_count_q[earlier_y]) == PARTNERS_ONE)
-            && (partner_total(earlier_count_q[later_y], later_count_q[later_y]) == PARTNERS_ONE);
+        pass_y = (partner_total(earlier_count_q[earlier_y], later_count_q[earlier_y]) ==
+                  PARTNERS_ONE) &&
+            (partner_total(earlier_count_q[later_y], later_count_q[later_y]) == PARTNERS_ONE);
       end
       POLICY_HIGHEST: begin
-        pass = (best_of(earlier_y) == later_y) && (best_of(later_y) == earlier_y);
+        pass_y = (best_of(earlier_y) == later_y) && (best_of(later_y) == earlier_y);
       end
       default: begin
-        pass = 1'b1;
+        pass_y = 1'b1;
       end
     endcase
 
     // In the delayed window A is always the copy
-    earlier_is_a             = DELAYED ? entry_copy_q[earlier_y] : 1'b1;
-    index_a                  = earlier_is_a ? earlier_y : later_y;
-    index_b                  = earlier_is_a ? later_y : earlier_y;
-    difference               = entry_time[index_b][DT_W-1:0] - entry_time[index_a][DT_W-1:0];
+    earlier_is_a = DELAYED ? entry_copy_q[earlier_y] : 1'b1;
+    index_a = earlier_is_a ? earlier_y : later_y;
+    index_b = earlier_is_a ? later_y : earlier_y;
+    difference = entry_time[index_b][DT_W-1:0] - entry_time[index_a][DT_W-1:0];
 
-    record_y.delayed         = DELAYED;
-    record_y.single_a        = entry_single_q[index_a];
-    record_y.single_b        = entry_single_q[index_b];
+    record_y.delayed = DELAYED;
+    record_y.single_a = entry_single_q[index_a];
+    record_y.single_b = entry_single_q[index_b];
     record_y.time_difference = difference;
 
-    // Delayed pairs against the block order are neither reported nor counted
-    if (DELAYED && (entry_single_q[index_a].block >= entry_single_q[index_b].block)) begin
-      report_y = 1'b0;
-      killed_y = 1'b0;
+    // Only pairs whose A is owned are reported or counted, and delayed pairs
+    // against the block order are neither
+    counted_y = owned(entry_single_q[index_a].block) &&
+        !(DELAYED && (entry_single_q[index_a].block >= entry_single_q[index_b].block));
+  end
+
+  // Gap test
+  // The span of a pair runs from its earlier stream time less the window to
+  // its later one plus the window. The gaps come in widened by the window, so
+  // each test is two plain compares of stream times. We register the pair
+  // first and the compares after, because a 54-bit compare takes most of a
+  // cycle.
+  logic                       valid_z;
+  logic                       counted_z;
+  logic                       pass_z;
+  kgl_coinc_t                 record_z;
+  kgl_time_t                  earlier_time_z;
+  kgl_time_t                  later_time_z;
+  logic                       move_z;
+  logic                       free_z;
+
+  logic                       valid_w;
+  logic                       counted_w;
+  logic                       pass_w;
+  kgl_coinc_t                 record_w;
+  logic       [GAP_SPANS-1:0] meets_w;
+  logic                       withheld_w;
+  logic                       report_w;
+  logic                       advance_w;
+  logic                       free_w;
+
+  assign advance_y = valid_y && free_z;
+  assign free_z    = !valid_z || move_z;
+  assign move_z    = valid_z && free_w;
+  assign free_w    = !valid_w || advance_w;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_z <= 1'b0;
+      valid_w <= 1'b0;
     end else begin
-      report_y = valid_y && pass;
-      killed_y = valid_y && !pass;
+      if (advance_y) begin
+        valid_z <= 1'b1;
+      end else if (move_z) begin
+        valid_z <= 1'b0;
+      end
+      if (move_z) begin
+        valid_w <= 1'b1;
+      end else if (advance_w) begin
+        valid_w <= 1'b0;
+      end
     end
   end
 
-  assign advance_y    = valid_y && (!report_y || out_skid_ready);
-  assign event_killed = killed_y;
+  always_ff @(posedge clk) begin
+    if (advance_y) begin
+      counted_z      <= counted_y;
+      pass_z         <= pass_y;
+      record_z       <= record_y;
+      earlier_time_z <= entry_time[earlier_y];
+      later_time_z   <= entry_time[later_y];
+    end
+    if (move_z) begin
+      counted_w <= counted_z;
+      pass_w    <= pass_z;
+      record_w  <= record_z;
+      for (int span = 0; span < int'(GAP_SPANS); span++) begin
+        meets_w[span] <= gap_enable && gaps[span].valid && !time_before(
+            later_time_z, gaps[span].first) && !time_before(gaps[span].last, earlier_time_z);
+      end
+    end
+  end
+
+  // A withheld pair is neither reported nor killed
+  assign withheld_w     = valid_w && counted_w && (meets_w != '0);
+  assign report_w       = valid_w && counted_w && (meets_w == '0) && pass_w;
+  assign event_killed   = valid_w && counted_w && (meets_w == '0) && !pass_w;
+  assign event_withheld = withheld_w;
+  assign advance_w      = valid_w && (!report_w || out_skid_ready);
 
   kgl_skid #(
       .WIDTH($bits(kgl_coinc_t))
   ) u_out_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (report_y),
+      .in_valid (report_w),
       .in_ready (out_skid_ready),
-      .in_data  (record_y),
+      .in_data  (record_w),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data (out_record)
   );
+
+  // Decided progress
+  // Every pair whose later stream time is at or below it has left the gap
+  // test, so a gap that ends far enough below it can be forgotten.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decided_progress <= '0;
+    end else if (!closable && !busy_q && !valid_y && !valid_z && !valid_w) begin
+      decided_progress <= window_progress_q;
+    end
+  end
 
   // Free once the progress passes twice the window and every close is done
   assign can_free = (free_ptr_q != close_ptr_q) && !busy_q && !valid_y && !closable && !time_before(
@@ -639,7 +733,8 @@ module kgl_coinc_window
     end else begin
       flight_q <= {flight_q[BEST_STAGES:0], valid_s2};
       idle <= !skid_valid && !valid_s1 && !valid_s2 && !valid_s3 && !valid_s4 &&
-          (flight_q == '0) && (write_ptr_q == free_ptr_q) && !valid_y && !out_valid;
+          (flight_q == '0) && (write_ptr_q == free_ptr_q) && !valid_y && !valid_z && !valid_w &&
+          !out_valid;
     end
   end
 

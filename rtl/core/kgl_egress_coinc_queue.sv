@@ -39,16 +39,16 @@ module kgl_egress_coinc_queue
 
   // Fields that reach the packet
   typedef struct packed {
-    logic [BLOCK_W-1:0]   block_a;
-    logic [BLOCK_W-1:0]   block_b;
-    logic [DT_W-1:0]      time_difference;
-    logic [CRYSTAL_W-1:0] crystal_a;
-    logic [CRYSTAL_W-1:0] crystal_b;
-    kgl_time_t            time_a;
-    logic [ENERGY_W-1:0]  energy_a;
-    logic [ENERGY_W-1:0]  energy_b;
-    kgl_flags_t           flags_a;
-    kgl_flags_t           flags_b;
+    logic [RING_BLOCK_W-1:0] block_a;
+    logic [RING_BLOCK_W-1:0] block_b;
+    logic [DT_W-1:0]         time_difference;
+    logic [CRYSTAL_W-1:0]    crystal_a;
+    logic [CRYSTAL_W-1:0]    crystal_b;
+    kgl_time_t               time_a;
+    logic [ENERGY_W-1:0]     energy_a;
+    logic [ENERGY_W-1:0]     energy_b;
+    kgl_flags_t              flags_a;
+    kgl_flags_t              flags_b;
   } entry_t;
 
   logic   [  PTR_W-1:0] write_ptr_q;
@@ -135,9 +135,9 @@ module kgl_egress_coinc_queue
     record_beats = '0;
     record_beats[0][63:60] = PACKET_TYPE;
     record_beats[0][59:52] = PACKET_LENGTH;
-    record_beats[0][51:47] = read_entry.block_a;
-    record_beats[0][46:42] = read_entry.block_b;
-    record_beats[0][41:26] = read_entry.time_difference;
+    record_beats[0][51:46] = read_entry.block_a;
+    record_beats[0][45:40] = read_entry.block_b;
+    record_beats[0][39:24] = read_entry.time_difference;
     record_beats[1][63:56] = read_entry.crystal_a;
     record_beats[1][53:0] = read_entry.time_a;
     record_beats[2][63:48] = read_entry.energy_a;

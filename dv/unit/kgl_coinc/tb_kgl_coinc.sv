@@ -4,7 +4,8 @@ module tb_kgl_coinc;
   localparam int unsigned CYCLE_LIMIT = 3_000_000;
 
   logic        clk = 1'b0;
-  logic        done;
+  logic        done16;
+  logic        done5;
   int unsigned cycles = 0;
   int unsigned seed;
 
@@ -14,7 +15,15 @@ module tb_kgl_coinc;
       .NUM_BLOCKS(16)
   ) u_blocks16 (
       .clk (clk),
-      .done(done)
+      .done(done16)
+  );
+
+  // Five blocks put the ring boundary off a power of two
+  tb_kgl_coinc_bench #(
+      .NUM_BLOCKS(5)
+  ) u_blocks5 (
+      .clk (clk),
+      .done(done5)
   );
 
   initial begin
@@ -24,7 +33,7 @@ module tb_kgl_coinc;
     void'($urandom(seed));
     // done starts from a random value until the bench clears it at time 0
     @(posedge clk);
-    wait (done);
+    wait (done16 && done5);
     $display("PASS tb_kgl_coinc");
     $finish;
   end

@@ -8,26 +8,30 @@ module tb_kgl_coinc_bench
     output logic done
 );
 
+  localparam int unsigned RING_BLOCKS = 2 * NUM_BLOCKS;
   localparam int unsigned HOLDOFF_UNITS = 24 * 64;
   localparam int unsigned LINE_DEPTH = 256;
   localparam int unsigned BURST_UNITS = HOLDOFF_UNITS / NUM_BLOCKS + 1;
   localparam kgl_time_t BURST_STEP = kgl_time_t'(BURST_UNITS);
+  localparam int unsigned RING_BURST_UNITS = HOLDOFF_UNITS / RING_BLOCKS + 1;
+  localparam kgl_time_t RING_BURST_STEP = kgl_time_t'(RING_BURST_UNITS);
 
-  logic                                               rst_n = 1'b1;
-  kgl_coinc_cfg_t                                     cfg;
-  logic              [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] pair_map;
-  logic                                               in_valid = 1'b0;
-  kgl_single_t                                        in_single = '0;
-  logic                                               in_ready;
-  kgl_time_t                                          progress = '0;
-  logic                                               prompt_valid;
-  kgl_coinc_t                                         prompt;
-  logic                                               prompt_ready = 1'b0;
-  logic                                               delayed_valid;
-  kgl_coinc_t                                         delayed;
-  logic                                               delayed_ready = 1'b0;
-  kgl_coinc_events_t                                  events;
-  logic                                               idle;
+  logic                                                 rst_n = 1'b1;
+  kgl_coinc_cfg_t                                       cfg;
+  logic              [RING_BLOCKS-1:0][RING_BLOCKS-1:0] pair_map;
+  logic                                                 in_valid = 1'b0;
+  kgl_ring_single_t                                     in_single = '0;
+  logic                                                 in_ready;
+  kgl_time_t                                            progress = '0;
+  kgl_gap_t          [  CASC_GAPS-1:0]                  gaps = '0;
+  logic                                                 prompt_valid;
+  kgl_coinc_t                                           prompt;
+  logic                                                 prompt_ready = 1'b0;
+  logic                                                 delayed_valid;
+  kgl_coinc_t                                           delayed;
+  logic                                                 delayed_ready = 1'b0;
+  kgl_coinc_events_t                                    events;
+  logic                                                 idle;
 
   kgl_coinc #(
       .NUM_BLOCKS(NUM_BLOCKS)
@@ -36,10 +40,11 @@ module tb_kgl_coinc_bench
       .rst_n                     (rst_n),
       .ctrl_coinc_cfg            (cfg),
       .ctrl_coinc_pair_map       (pair_map),
-      .merge_coinc_single_valid  (in_valid),
-      .merge_coinc_single        (in_single),
-      .coinc_merge_single_ready  (in_ready),
-      .merge_coinc_progress      (progress),
+      .casc_coinc_single_valid   (in_valid),
+      .casc_coinc_single         (in_single),
+      .coinc_casc_single_ready   (in_ready),
+      .casc_coinc_progress       (progress),
+      .casc_coinc_gap            (gaps),
       .coinc_egress_prompt_valid (prompt_valid),
       .coinc_egress_prompt       (prompt),
       .egress_coinc_prompt_ready (prompt_ready),
@@ -58,18 +63,60 @@ module tb_kgl_coinc_bench
   // Reference sorter, written from the coincidence rules alone
 
   typedef struct {
-    kgl_single_t single;
-    logic        copy;
-    kgl_time_t   stream_time;
-    longint      key;
-    int          order;
+    kgl_ring_single_t single;
+    logic             copy;
+    kgl_time_t        stream_time;
+    longint           key;
+    int               order;
   } item_t;
 
   typedef struct {
     kgl_coinc_t records[$];
     int         killed;
+    int         withheld;
     int         overflows;
   } outcome_t;
+
+  // Gaps of the remote stream as the cascade ring shows them. A growing
+  // entry follows the progress up to its end, as the time-out gap follows
+  // the floor. Every entry is forgotten once the progress has passed its end
+  // plus 64*DELAY + 3*WINDOW.
+  typedef struct {
+    kgl_time_t first;
+    kgl_time_t last;
+    logic      grows;
+  } gap_plan_t;
+
+  gap_plan_t gap_plan[$];
+
+  // The chip owns the ring blocks of its position
+  function automatic logic owned(input logic [RING_BLOCK_W-1:0] block);
+    logic position;
+    position = cfg.ring_enable && cfg.ring_position;
+    return (int'(block) >= int'(NUM_BLOCKS)) == position;
+  endfunction
+
+  function automatic logic gap_rule();
+    return cfg.ring_enable && (cfg.policy == POLICY_KILL_ALL || cfg.policy == POLICY_HIGHEST);
+  endfunction
+
+  // Whether [first, last] of stream keys meets a planned gap, shifted by
+  // the delay as well for the delayed window
+  function automatic logic span_meets_gap(input longint first, input longint last,
+                                          input logic delayed_window);
+    foreach (gap_plan[g]) begin
+      for (int shift = 0; shift < (delayed_window ? 2 : 1); shift++) begin
+        longint gap_first;
+        longint gap_last;
+        gap_first = key_of(gap_plan[g].first) + shift * 64 * longint'(cfg.delay);
+        gap_last  = key_of(gap_plan[g].last) + shift * 64 * longint'(cfg.delay);
+        if (gap_first <= last && first <= gap_last) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
 
   kgl_time_t key_base;
 
@@ -79,11 +126,11 @@ module tb_kgl_coinc_bench
     return longint'(offset);
   endfunction
 
-  function automatic logic energy_ok(input kgl_single_t s);
+  function automatic logic energy_ok(input kgl_ring_single_t s);
     return s.energy >= cfg.energy_low && s.energy <= cfg.energy_high;
   endfunction
 
-  function automatic logic map_allows(input kgl_single_t a, input kgl_single_t b);
+  function automatic logic map_allows(input kgl_ring_single_t a, input kgl_ring_single_t b);
     int first;
     int second;
     first  = int'(a.block);
@@ -92,7 +139,7 @@ module tb_kgl_coinc_bench
   endfunction
 
   // Stream of one window in its merged order
-  function automatic void window_stream(input kgl_single_t singles[$], input logic with_copies,
+  function automatic void window_stream(input kgl_ring_single_t singles[$], input logic with_copies,
                                         input int unsigned copy_limit, ref item_t items[$],
                                         ref int drops);
     item_t     item;
@@ -119,7 +166,9 @@ module tb_kgl_coinc_bench
           void'(kept.pop_front());
         end
         if (kept.size() >= int'(copy_limit)) begin
-          drops++;
+          if (owned(singles[i].block)) begin
+            drops++;
+          end
           continue;
         end
         kept.push_back(singles[i].time_stamp + kgl_time_t'({cfg.delay, 6'd0}));
@@ -141,19 +190,20 @@ module tb_kgl_coinc_bench
     logic     entered   [];
     int       partners  [];
     int       best      [];
-    longint   last_key  [2 ] [NUM_BLOCKS];
-    logic     last_known[2 ] [NUM_BLOCKS];
+    longint   last_key  [2 ] [RING_BLOCKS];
+    logic     last_known[2 ] [RING_BLOCKS];
     int       first     [$ ];
     int       second    [$ ];
     int       count;
     result.killed    = 0;
+    result.withheld  = 0;
     result.overflows = 0;
     count            = items.size();
     entered          = new[count];
     partners         = new[count];
     best             = new[count];
     for (int k = 0; k < 2; k++) begin
-      for (int b = 0; b < int'(NUM_BLOCKS); b++) begin
+      for (int b = 0; b < int'(RING_BLOCKS); b++) begin
         last_known[k][b] = 1'b0;
       end
     end
@@ -174,7 +224,9 @@ module tb_kgl_coinc_bench
         continue;
       end
       if (last_known[kind][block] && items[i].key - last_key[kind][block] <= 2 * cfg.window) begin
-        result.overflows++;
+        if (owned(items[i].single.block)) begin
+          result.overflows++;
+        end
         continue;
       end
       entered[i] = 1'b1;
@@ -231,6 +283,15 @@ module tb_kgl_coinc_bench
         a = i;
         b = j;
       end
+      if (!owned(items[a].single.block)) continue;
+      if (gap_rule() && span_meets_gap(
+              items[i].key - longint'(cfg.window),
+              items[j].key + longint'(cfg.window),
+              delayed_window
+          )) begin
+        result.withheld++;
+        continue;
+      end
       unique case (cfg.policy)
         POLICY_KILL_ALL: pass = partners[i] == 1 && partners[j] == 1;
         POLICY_HIGHEST:  pass = best[i] == j && best[j] == i;
@@ -251,35 +312,34 @@ module tb_kgl_coinc_bench
 
   // Stimulus
 
-  kgl_single_t stream                      [$];
-  kgl_single_t accepted                    [$];
-  kgl_coinc_t  prompt_seen                 [$];
-  kgl_coinc_t  delayed_seen                [$];
-  int          sent = 0;
-  int          valid_percent = 100;
-  int          prompt_ready_percent = 100;
-  int          delayed_ready_percent = 100;
-  logic        outputs_held = 1'b0;
-  logic        stream_closed = 1'b0;
-  int          lag_limit = 4;
-  int          prompt_events = 0;
-  int          delayed_events = 0;
-  int          killed_events = 0;
-  int          overflow_events = 0;
-  int          drop_events = 0;
-  int          input_stall_cycles = 0;
-  kgl_time_t   target_history              [$];
+  kgl_ring_single_t stream                      [$];
+  kgl_ring_single_t accepted                    [$];
+  kgl_coinc_t       prompt_seen                 [$];
+  kgl_coinc_t       delayed_seen                [$];
+  int               sent = 0;
+  int               valid_percent = 100;
+  int               prompt_ready_percent = 100;
+  int               delayed_ready_percent = 100;
+  logic             outputs_held = 1'b0;
+  logic             stream_closed = 1'b0;
+  int               lag_limit = 4;
+  int               prompt_events = 0;
+  int               delayed_events = 0;
+  int               killed_events = 0;
+  int               withheld_events = 0;
+  int               overflow_events = 0;
+  int               drop_events = 0;
+  int               input_stall_cycles = 0;
+  kgl_time_t        target_history              [$];
 
   // Random single of a block after a given time
-  function automatic kgl_single_t make_single(input int block, input kgl_time_t t,
-                                              input int energy);
-    kgl_single_t s;
+  function automatic kgl_ring_single_t make_single(input int block, input kgl_time_t t,
+                                                   input int energy);
+    kgl_ring_single_t s;
     s.time_stamp = t;
-    s.block      = BLOCK_W'(block);
+    s.block      = RING_BLOCK_W'(block);
     s.crystal    = CRYSTAL_W'($urandom());
     s.energy     = ENERGY_W'(energy);
-    s.position_x = POSITION_W'($urandom());
-    s.position_y = POSITION_W'($urandom());
     s.flags      = kgl_flags_t'($urandom());
     return s;
   endfunction
@@ -367,8 +427,33 @@ module tb_kgl_coinc_bench
       prompt_events += events.prompt;
       delayed_events += events.delayed;
       killed_events += int'(events.killed);
+      withheld_events += int'(events.withheld);
       overflow_events += events.window_overflow;
       drop_events += events.delay_drop;
+    end
+  end
+
+  // Gap table driver
+  logic gap_gone[CASC_GAPS];
+
+  always @(negedge clk) begin
+    for (int g = 0; g < int'(CASC_GAPS); g++) begin
+      if (g >= gap_plan.size() || progress_restart || restart_wait > 14) begin
+        gaps[g] <= '0;
+        gap_gone[g] = 1'b0;
+      end else begin
+        kgl_time_t last;
+        kgl_time_t expiry;
+        last = (gap_plan[g].grows && time_before(progress, gap_plan[g].last)) ? progress :
+            gap_plan[g].last;
+        expiry = gap_plan[g].last + kgl_time_t'({cfg.delay, 6'd0}) + kgl_time_t'(3 * cfg.window);
+        if (time_before(expiry, progress)) begin
+          gap_gone[g] = 1'b1;
+        end
+        gaps[g].valid <= !gap_gone[g] && !time_before(last, gap_plan[g].first);
+        gaps[g].first <= gap_plan[g].first;
+        gaps[g].last  <= last;
+      end
     end
   end
 
@@ -415,10 +500,12 @@ module tb_kgl_coinc_bench
     prompt_events    = 0;
     delayed_events   = 0;
     killed_events    = 0;
+    withheld_events  = 0;
     overflow_events  = 0;
     drop_events      = 0;
     stream_closed    = 1'b0;
     progress_restart = 1'b1;
+    gap_plan.delete();
   endtask
 
   // Send the stream, close it and check every record and counter. A hand
@@ -463,6 +550,14 @@ module tb_kgl_coinc_bench
            prompt_result.killed + delayed_result.killed
            ));
     end
+    if (withheld_events != prompt_result.withheld + delayed_result.withheld) begin
+      fail($sformatf(
+           "%s: %0d withheld, expected %0d",
+           name,
+           withheld_events,
+           prompt_result.withheld + delayed_result.withheld
+           ));
+    end
     if (overflow_events != prompt_result.overflows + delayed_result.overflows) begin
       fail($sformatf(
            "%s: %0d overflows, expected %0d",
@@ -478,8 +573,10 @@ module tb_kgl_coinc_bench
     if (drop_events != drops) begin
       fail($sformatf("%s: %0d delay-line drops, expected %0d", name, drop_events, drops));
     end
-    $display("tb_kgl_coinc: %s: %0d singles, %0d prompt, %0d delayed, %0d killed, %0d drops", name,
-             accepted.size(), prompt_seen.size(), delayed_seen.size(), killed_events, drop_events);
+    $display(
+        "tb_kgl_coinc: NUM_BLOCKS=%0d: %s: %0d singles, %0d prompt, %0d delayed, %0d killed, %0d withheld, %0d overflows, %0d drops",
+        NUM_BLOCKS, name, accepted.size(), prompt_seen.size(), delayed_seen.size(), killed_events,
+        withheld_events, overflow_events, drop_events);
     clear_segment();
   endtask
 
@@ -492,14 +589,19 @@ module tb_kgl_coinc_bench
     repeat (4) @(posedge clk);
   endtask
 
+  // Blocks of the stream: the whole ring when the cascade is on
+  function automatic int stream_blocks();
+    return cfg.ring_enable ? int'(RING_BLOCKS) : int'(NUM_BLOCKS);
+  endfunction
+
   // Random legal traffic: every block keeps the minimum hold-off, clusters
   // make multiples and pairs one delay apart make delayed coincidences
   task automatic random_stream(input kgl_time_t start, input int count, input int gap_mean);
-    kgl_time_t   t;
-    kgl_time_t   last   [NUM_BLOCKS];
-    logic        known  [NUM_BLOCKS];
-    kgl_single_t pending[         $];
-    for (int b = 0; b < int'(NUM_BLOCKS); b++) begin
+    kgl_time_t        t;
+    kgl_time_t        last   [RING_BLOCKS];
+    logic             known  [RING_BLOCKS];
+    kgl_ring_single_t pending[          $];
+    for (int b = 0; b < int'(RING_BLOCKS); b++) begin
       known[b] = 1'b0;
     end
     t = start;
@@ -511,7 +613,7 @@ module tb_kgl_coinc_bench
       for (int k = 0; k < cluster; k++) begin
         int        block;
         kgl_time_t when;
-        block = $urandom_range(NUM_BLOCKS - 1);
+        block = $urandom_range(stream_blocks() - 1);
         when  = t + kgl_time_t'($urandom_range(cfg.window + 8));
         if (known[block] && (when - last[block]) < kgl_time_t'(HOLDOFF_UNITS)) continue;
         if (known[block] && (when - last[block]) > (kgl_time_t'(1) << 50)) continue;
@@ -534,16 +636,16 @@ module tb_kgl_coinc_bench
 
   // Delayed partners: a second single about one delay after the first
   task automatic delayed_stream(input kgl_time_t start, input int pairs);
-    kgl_single_t all   [$];
-    kgl_time_t   t;
-    int          block;
+    kgl_ring_single_t all   [$];
+    kgl_time_t        t;
+    int               block;
     t = start;
     for (int p = 0; p < pairs; p++) begin
       int first_block;
       int second_block;
       int offset;
-      first_block  = $urandom_range(NUM_BLOCKS - 1);
-      second_block = (first_block + $urandom_range(NUM_BLOCKS - 1, 1)) % NUM_BLOCKS;
+      first_block  = $urandom_range(stream_blocks() - 1);
+      second_block = (first_block + $urandom_range(stream_blocks() - 1, 1)) % stream_blocks();
       offset       = $urandom_range(2 * int'(cfg.window) + 4) - int'(cfg.window) - 2;
       all.push_back(make_single(first_block, t, $urandom_range(900, 300)));
       all.push_back(make_single(
@@ -557,9 +659,9 @@ module tb_kgl_coinc_bench
     all.sort() with ({item.time_stamp - start, item.block});
     // Keep the block hold-off
     begin
-      kgl_time_t last [NUM_BLOCKS];
-      logic      known[NUM_BLOCKS];
-      for (int b = 0; b < int'(NUM_BLOCKS); b++) known[b] = 1'b0;
+      kgl_time_t last [RING_BLOCKS];
+      logic      known[RING_BLOCKS];
+      for (int b = 0; b < int'(RING_BLOCKS); b++) known[b] = 1'b0;
       foreach (all[i]) begin
         block = int'(all[i].block);
         if (known[block] && (all[i].time_stamp - last[block]) < kgl_time_t'(HOLDOFF_UNITS)) begin
@@ -608,15 +710,15 @@ module tb_kgl_coinc_bench
     // with the copy of V (block 11) against the block order and is dropped
     // without a count.
     configure(POLICY_ALL_PAIRS, 32, 1000);
-    begin
-      kgl_single_t x;
-      kgl_single_t y;
-      kgl_single_t z;
-      kgl_single_t v;
-      kgl_single_t w;
-      kgl_coinc_t  expected_delayed[$];
-      kgl_coinc_t  expected_prompt [$];
-      kgl_coinc_t  record;
+    if (NUM_BLOCKS >= 14) begin
+      kgl_ring_single_t x;
+      kgl_ring_single_t y;
+      kgl_ring_single_t z;
+      kgl_ring_single_t v;
+      kgl_ring_single_t w;
+      kgl_coinc_t expected_delayed[$];
+      kgl_coinc_t expected_prompt[$];
+      kgl_coinc_t record;
       x = make_single(2, 54'd320000, 500);
       y = make_single(7, 54'd383990, 510);
       z = make_single(9, 54'd384020, 520);
@@ -642,7 +744,7 @@ module tb_kgl_coinc_bench
     end
 
     // Doubles and triples under each policy
-    for (int policy = 0; policy < 3; policy++) begin
+    for (int policy = 0; policy < 3 && NUM_BLOCKS >= 14; policy++) begin
       configure(kgl_policy_e'(policy), 40, 300);
       base = 54'd1_000_000;
       // Double
@@ -687,8 +789,8 @@ module tb_kgl_coinc_bench
     configure(POLICY_HIGHEST, 48, 200);
     base = 54'h3F_FFFF_FFFF_FFFF - 54'd20;
     stream.push_back(make_single(4, base, 600));
-    stream.push_back(make_single(9, base + 30, 610));
-    stream.push_back(make_single(13, base + 64 * 200 + 10, 620));
+    stream.push_back(make_single(9 % NUM_BLOCKS, base + 30, 610));
+    stream.push_back(make_single(13 % NUM_BLOCKS, base + 64 * 200 + 10, 620));
     random_stream(base + 64 * 400, 300, 64 * 8);
     run_segment("wrap", prompt_result, delayed_result);
 
@@ -722,17 +824,18 @@ module tb_kgl_coinc_bench
     run_segment("held outputs", prompt_result, delayed_result);
     if (input_stall_cycles == 0) fail("held outputs never stalled the input");
 
-    // Delay line overflow: a burst well inside one delay
+    // Delay line overflow: a burst well inside one delay, which the hold-off
+    // allows from nine blocks up
     configure(POLICY_ALL_PAIRS, 8, 1024);
-    begin
+    if (NUM_BLOCKS >= 9) begin
       kgl_time_t t;
       t = 54'd90_000_000;
       for (int i = 0; i < 300; i++) begin
         stream.push_back(make_single(i % NUM_BLOCKS, t, 500));
         t = t + BURST_STEP;
       end
+      run_segment("delay line full", prompt_result, delayed_result, 300 - LINE_DEPTH);
     end
-    run_segment("delay line full", prompt_result, delayed_result, 300 - LINE_DEPTH);
 
     // Window overflow: one block twice inside twice the window
     configure(POLICY_ALL_PAIRS, 40, 100);
@@ -779,7 +882,7 @@ module tb_kgl_coinc_bench
     // copies at or after its own time, the one at that time included, and is
     // dropped. The second round stalls the input and the delayed output, and
     // the drops must not change.
-    for (int round = 0; round < 2; round++) begin
+    for (int round = 0; round < 2 && NUM_BLOCKS >= 9; round++) begin
       kgl_time_t t;
       kgl_time_t delay_units;
       configure(POLICY_ALL_PAIRS, 8, 1024);
@@ -807,7 +910,174 @@ module tb_kgl_coinc_bench
     valid_percent         = 100;
     delayed_ready_percent = 100;
 
-    done                  = 1'b1;
+    // Ownership by hand, at position 0 and then 1. Prompt pairs (3, N+2) and
+    // (N+1, 5) and a delayed pair with the copy of block 2 and the original
+    // of block N+4. Position 0 owns the first prompt pair and the delayed
+    // one, position 1 the second prompt pair only.
+    for (int position = 0; position < 2; position++) begin
+      configure(POLICY_KILL_ALL, 32, 200);
+      cfg.ring_enable   = 1'b1;
+      cfg.ring_position = 1'(position);
+      base              = 54'd150_000_000;
+      stream.push_back(make_single(3, base, 500));
+      stream.push_back(make_single(NUM_BLOCKS + 2, base + 10, 500));
+      stream.push_back(make_single(NUM_BLOCKS + 1, base + 64 * 100, 500));
+      stream.push_back(make_single(5, base + 64 * 100 + 20, 500));
+      stream.push_back(make_single(2, base + 64 * 400, 500));
+      stream.push_back(make_single(NUM_BLOCKS + 4, base + 64 * 600 + 7, 500));
+      run_segment($sformatf("ownership at position %0d", position), prompt_result, delayed_result);
+      if (prompt_result.records.size() != 1 || delayed_result.records.size() != 1 - position ||
+          prompt_result.records[0].single_a.block != RING_BLOCK_W'((position == 1) ? NUM_BLOCKS + 1 : 3))
+      begin
+        fail("ownership hand case");
+      end
+    end
+
+    // Gap rule by hand under kill all at position 0, WINDOW 32 and DELAY 200.
+    // The pair (1, N+3) at t and t + 10 has the late single's gap at t + 40
+    // within its span [t - 32, t + 42], so it is withheld. The pair (2, N+4)
+    // far later meets no gap and is reported. The copy of block 4 at s meets
+    // the original of block N+1 at s + 64*200 + 5, and a gap at s - 3 shifted
+    // by the delay withholds that delayed pair. Under all pairs both are
+    // reported and the gaps are ignored.
+    for (int policy = 0; policy < 2; policy++) begin
+      kgl_time_t t;
+      kgl_time_t u;
+      configure(policy == 0 ? POLICY_KILL_ALL : POLICY_ALL_PAIRS, 32, 200);
+      cfg.ring_enable   = 1'b1;
+      cfg.ring_position = 1'b0;
+      t                 = 54'd160_000_000;
+      u                 = t + 64 * 1000;
+      stream.push_back(make_single(1, t, 500));
+      stream.push_back(make_single(NUM_BLOCKS + 3, t + 10, 500));
+      stream.push_back(make_single(2, t + 64 * 500, 500));
+      stream.push_back(make_single(NUM_BLOCKS + 4, t + 64 * 500 + 9, 500));
+      stream.push_back(make_single(4, u, 500));
+      stream.push_back(make_single(NUM_BLOCKS + 1, u + 64 * 200 + 5, 500));
+      gap_plan.push_back('{first: t + 40, last: t + 40, grows: 1'b0});
+      gap_plan.push_back('{first: u - 3, last: u - 3, grows: 1'b0});
+      run_segment($sformatf("gap by hand, policy %0d", int'(cfg.policy)), prompt_result,
+                  delayed_result);
+      if (policy == 0 && (prompt_result.records.size() != 1 || prompt_result.withheld != 1 ||
+                          delayed_result.records.size() != 0 || delayed_result.withheld != 1))
+      begin
+        fail("gap hand case under kill all");
+      end
+      if (policy == 1 && (prompt_result.records.size() != 2 || prompt_result.withheld != 0 ||
+                          delayed_result.records.size() != 1))
+      begin
+        fail("gap hand case under all pairs");
+      end
+    end
+
+    // Two-position ring streams with ownership, every policy, with stalls
+    for (int round = 0; round < 6; round++) begin
+      configure(kgl_policy_e'(round % 3), $urandom_range(255, 8), $urandom_range(1024, 9));
+      if (int'(cfg.delay) * 64 <= 2 * int'(cfg.window)) cfg.delay = COINC_DELAY_W'(9);
+      cfg.ring_enable       = 1'b1;
+      cfg.ring_position     = 1'(round / 3);
+      valid_percent         = $urandom_range(100, 20);
+      prompt_ready_percent  = $urandom_range(100, 20);
+      delayed_ready_percent = $urandom_range(100, 20);
+      lag_limit             = $urandom_range(12, 0);
+      // Ring pair map with a few pairs removed, across the chips as well
+      pair_map              = '1;
+      for (int k = 0; k < 6; k++) begin
+        pair_map[$urandom_range(RING_BLOCKS-1)][$urandom_range(RING_BLOCKS-1)] = 1'b0;
+      end
+      random_stream(kgl_time_t'({$urandom(), $urandom()}), 600, 64 * $urandom_range(12, 2));
+      run_segment($sformatf("ring random %0d", round), prompt_result, delayed_result);
+      delayed_stream(kgl_time_t'({$urandom(), $urandom()}), 150);
+      run_segment($sformatf("ring delayed %0d", round), prompt_result, delayed_result);
+    end
+
+    pair_map = '1;
+
+    // Gaps under each policy at both positions: fixed spans, a late single,
+    // and a time-out span that grows with the progress. The outputs stall so
+    // that decisions trail the progress by far more than the pipelines.
+    for (int round = 0; round < 6; round++) begin
+      int withheld_total;
+      configure(kgl_policy_e'(round % 3), $urandom_range(120, 16), $urandom_range(400, 9));
+      if (int'(cfg.delay) * 64 <= 2 * int'(cfg.window)) cfg.delay = COINC_DELAY_W'(9);
+      cfg.ring_enable       = 1'b1;
+      cfg.ring_position     = 1'(round / 3);
+      valid_percent         = $urandom_range(100, 50);
+      prompt_ready_percent  = $urandom_range(60, 10);
+      delayed_ready_percent = $urandom_range(60, 10);
+      lag_limit             = $urandom_range(12, 0);
+      random_stream(kgl_time_t'({$urandom(), $urandom()}), 400, 64 * 3);
+      gap_plan.push_back('{first: stream[60].time_stamp, last: stream[62].time_stamp, grows: 1'b0
+                         });
+      gap_plan.push_back('{first: stream[150].time_stamp, last: stream[150].time_stamp,
+                         grows: 1'b0});
+      gap_plan.push_back('{first: stream[230].time_stamp - 7, last: stream[260].time_stamp,
+                         grows: 1'b1});
+      gap_plan.push_back('{first: stream[330].time_stamp - 64 * int'(cfg.delay),
+                         last: stream[331].time_stamp - 64 * int'(cfg.delay), grows: 1'b0});
+      run_segment($sformatf("gaps %0d", round), prompt_result, delayed_result);
+      withheld_total = prompt_result.withheld + delayed_result.withheld;
+      if ((cfg.policy == POLICY_ALL_PAIRS) != (withheld_total == 0)) begin
+        fail($sformatf(
+             "gaps %0d: %0d withheld under policy %0d", round, withheld_total, int'(cfg.policy)));
+      end
+    end
+    valid_percent         = 100;
+    prompt_ready_percent  = 100;
+    delayed_ready_percent = 100;
+
+    // Delay line full and window overflow at position 1: only the own
+    // singles count
+    configure(POLICY_ALL_PAIRS, 8, 1024);
+    cfg.ring_enable   = 1'b1;
+    cfg.ring_position = 1'b1;
+    begin
+      kgl_time_t t;
+      t = 54'd170_000_000;
+      for (int i = 0; i < 300; i++) begin
+        stream.push_back(make_single(i % RING_BLOCKS, t, 500));
+        t = t + RING_BURST_STEP;
+      end
+    end
+    // Of the 44 singles that find the line full, those of blocks N to 2N - 1
+    // are owned
+    begin
+      int owned_drops;
+      owned_drops = 0;
+      for (int i = int'(LINE_DEPTH); i < 300; i++) begin
+        if (i % int'(RING_BLOCKS) >= int'(NUM_BLOCKS)) owned_drops++;
+      end
+      run_segment("ring delay line full", prompt_result, delayed_result, owned_drops);
+    end
+    configure(POLICY_ALL_PAIRS, 40, 100);
+    cfg.ring_position = 1'b0;
+    base = 54'd180_000_000;
+    stream.push_back(make_single(3, base, 500));
+    stream.push_back(make_single(NUM_BLOCKS + 3, base + 5, 500));
+    stream.push_back(make_single(5, base + 10, 500));
+    stream.push_back(make_single(3, base + 60, 500));
+    stream.push_back(make_single(NUM_BLOCKS + 3, base + 62, 500));
+    run_segment("ring window overflow", prompt_result, delayed_result);
+    // The copies of block 3 overflow in the delayed window as well
+    if (prompt_result.overflows != 1 || delayed_result.overflows != 2) begin
+      fail("ring window overflow counted other than for the own block");
+    end
+
+    // Cascade off with a full gap table: nothing is withheld and every
+    // single is owned, as in a single chip
+    configure(POLICY_KILL_ALL, 64, 300);
+    cfg.ring_enable   = 1'b0;
+    cfg.ring_position = 1'b1;
+    random_stream(54'd190_000_000, 300, 64 * 3);
+    for (int g = 0; g < int'(CASC_GAPS); g++) begin
+      gap_plan.push_back('{first: stream[50*g].time_stamp, last: stream[50*g+20].time_stamp,
+                         grows: 1'b0});
+    end
+    run_segment("cascade off with gaps", prompt_result, delayed_result);
+    if (withheld_events != 0) fail("withheld with the cascade off");
+    cfg.ring_position = 1'b0;
+
+    done = 1'b1;
   end
 
 endmodule
