@@ -24,6 +24,8 @@ synchronizer.
      - one block's shadow and active copies and its commit handshake
    * - ``kgl_ctrl_time``
      - time base, sync, merge horizon, frame timer and commit slots
+   * - ``kgl_ctrl_casc``
+     - cascade registers, ring pair map and settings digest
    * - ``kgl_ctrl_counters``
      - every counter of the register map
    * - ``kgl_ctrl_event_bank``
@@ -168,7 +170,70 @@ so entry ``[i][j]`` is set only when both ``PAIR_MAP_i`` bit ``j`` and
 and reaches ``kgl_coinc`` as all pairs.
 
 ``STATUS.IDLE`` is the registered AND of the idle outputs of every lane, the
-block builder, admission, the merge and the coincidence unit. It resets to 1.
+block builder, admission, the merge, the coincidence unit and the cascade
+unit. It resets to 1.
+
+Cascade registers and digest
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The cascade registers sit in the global page above the existing words, so the
+decoder takes nine word bits (``paddr[10:2]``) and every offset from 0x800 up
+is unmapped. ``kgl_ctrl_casc`` holds ``CASC_CTRL``, ``CASC_SLACK`` and the
+``CASC_PAIR_MAP`` words, and ``kgl_ctrl_counters`` holds the seven cascade
+counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Held in
+   * - 0x200, 0x204
+     - ``CASC_CTRL``, ``CASC_SLACK``
+     - ``kgl_ctrl_casc``, run-static
+   * - 0x208
+     - ``CASC_STATUS``
+     - read from ``casc_ctrl_status`` in the decode cycle
+   * - 0x210 to 0x228
+     - cascade counters
+     - ``kgl_ctrl_counters``
+   * - 0x400 + 4m
+     - ``CASC_PAIR_MAP`` word ``m`` (ring block ``m/2``)
+     - ``kgl_ctrl_casc``, ``m`` below ``4*NUM_BLOCKS``
+
+A ``CASC_SLACK`` write whose bits 7:0 are below 48 fails in the check cycle,
+like an illegal coincidence delay. Bits above the field are ignored, as in
+every other register, so the upper limit of 255 is the field itself.
+
+The pair map reaches ``kgl_coinc`` for ``2*NUM_BLOCKS`` ring blocks and folded
+as before. With ENABLE set it comes from the ``CASC_PAIR_MAP`` words, and with
+ENABLE clear the own quarter ``[0, NUM_BLOCKS)`` comes from ``PAIR_MAP_i`` and
+the rest is 0. The position handed to ``kgl_coinc`` and the cascade unit is 0
+while ENABLE is clear, whatever ``CASC_CTRL.POSITION`` holds.
+
+The digest is the CRC-16 over the read values of ``BUILD``,
+``SYNC_VALUE_LO``, ``SYNC_VALUE_HI``, ``COINC_WINDOW``, ``COINC_DELAY``,
+``COINC_POLICY``, ``ENERGY_WINDOW``, ``ENERGY_SHIFT``, ``CASC_SLACK`` and the
+``4*NUM_BLOCKS`` pair map words, in this (address) order. We do not build it
+as one XOR tree over up to 137 words. A small engine fetches one word per
+cycle into a register and folds it into the CRC in the next cycle. Every
+write that completes to one of those registers restarts the engine, and the
+digest output only takes the result of a pass that ran to its end without a
+restart. The output therefore moves once, ``9 + 4*NUM_BLOCKS + 2`` cycles
+after the last such write (75 cycles at 16 blocks, 139 at 32). Reset clears
+the digest to 0 and starts a pass, so the reset settings have their digest
+from that many cycles after reset.
+
+``SYNC_VALUE`` is an RW register, so a write during a run restarts the engine
+too. That is harmless, because the output keeps the old digest until the new
+one is complete.
+
+With ENABLE set, a sync is accepted only when the cascade unit also reports
+PEER_IDLE in the cycle of the sync. ``ctrl_casc_restart`` is the accepted sync
+registered, so it is high in the cycle after the sync, which is the first
+cycle that shows the loaded count with phase 0. The cascade unit can then take
+``F`` from that count. ``ctrl_casc_idle`` is ``STATUS.IDLE`` with ``CTRL.RUN``
+clear, both from flops.
 
 Time base and frames
 ^^^^^^^^^^^^^^^^^^^^
@@ -220,7 +285,9 @@ after that. When two records for the same counter follow each other, the
 second takes the first one's sum straight from the adder, because the first
 has not reached its register yet. ``LOSS`` adds up to four events per cycle
 (drain loss, no time, a block builder drop and an admission drop) in its own
-adder.
+adder. The cascade counters each have their own adder behind one register
+stage, because ``CASC_RX_LOST`` can add up to 131,071 and ``CASC_PAIR_LOST``
+up to 2 in one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -247,6 +314,11 @@ adder.
    * - coincidence unit and sync
      - ``PROMPTS``, ``DELAYED``, ``KILLED_MULTIPLES``, ``WINDOW_OVERFLOWS``,
        ``DELAY_LINE_DROPS``, ``SYNCS_IGNORED``
+     - 2 cycles
+   * - cascade unit and coincidence unit
+     - ``CASC_TX_SINGLES``, ``CASC_TX_DROP``, ``CASC_RX_SINGLES``,
+       ``CASC_RX_LATE``, ``CASC_RX_LOST``, ``CASC_RX_ERROR``,
+       ``CASC_PAIR_LOST``
      - 2 cycles
 
 Top level
@@ -297,7 +369,11 @@ Checkers
        the apply cycle, clamped windows, run-static settings that move
        only while idle with the run bit clear, a legal coincidence delay, the
        table request held until done, event kinds and blocks, frame marks
-       held until taken
+       held until taken, a legal slack and ``pslverr`` for an illegal one,
+       no position while ENABLE is clear, the coincidence ring settings equal
+       to the cascade settings, a symmetric pair map that is the own map
+       while ENABLE is clear, ``ctrl_casc_idle``, and ``ctrl_casc_restart``
+       exactly in the cycle after each accepted sync
    * - ``kgl_top_chk``
      - APB ``pready`` and ``pslverr`` rules, quiet ports in reset,
        ``tvalid``, ``tdata`` and ``tlast`` held until ``tready``, ``tlast`` on
@@ -320,3 +396,18 @@ at 4, 16 and 32 blocks with the checkers bound, using a unit testbench that is
 not kept in the project. A short run of the whole chip at 4 blocks (register
 reads, one commit, frame marks at a period of 10 instants) passed with both
 checkers bound. The top-level tests have not been run against this unit yet.
+
+The cascade additions have their own unit test, ``tb_kgl_ctrl_casc``
+(``dv/unit/kgl_ctrl_casc``), which drives ``kgl_ctrl`` at 4, 16 and 32 blocks
+over APB and at its cascade inputs, with the checkers bound. A register model
+written from the specification predicts every read value, ``pslverr`` and
+``prdata``. The test covers reset values, the decode of the new page and of
+the words beyond the pair map, the ``CASC_SLACK`` range, the run-static rule
+for the new registers, ``CASC_STATUS``, the seven counters with several
+events per cycle and a wrap of ``CASC_RX_LOST``, the pair map handed to
+``kgl_coinc`` under both settings of ENABLE, and the sync rule with PEER_IDLE,
+``STATUS.IDLE`` and ``CTRL.RUN`` changing around the sync. The digest is
+compared with a CRC written in the testbench, which is first checked against
+the published check value of CRC-16 with this polynomial and initial value
+(0x29B1 for the ASCII string ``123456789``). The test also requires that the
+digest output never shows a value that no state of the settings had.

@@ -16,6 +16,7 @@ module kgl_ctrl_apb_cov
     input logic               read_only_s2_q,
     input logic [        3:0] strobe_q,
     input logic               coinc_bad,
+    input logic               slack_bad,
     input logic               table_data_s2_q,
     input logic               table_bad,
     input logic               error_q,
@@ -46,6 +47,8 @@ module kgl_ctrl_apb_cov
       check && mapped_s2_q && write_q && !read_only_s2_q && strobe_q != 4'hF);
   c_error_coinc_setting :
   cover property (@(posedge clk) disable iff (!rst_n) check && coinc_bad);
+  c_error_casc_slack :
+  cover property (@(posedge clk) disable iff (!rst_n) check && slack_bad);
   c_error_table_range :
   cover property (@(posedge clk) disable iff (!rst_n) check && table_data_s2_q && table_bad);
   c_error_run_static :

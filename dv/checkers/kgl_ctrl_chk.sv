@@ -41,9 +41,16 @@ module kgl_ctrl_chk
 
     // Run-static settings
     input kgl_coinc_cfg_t ctrl_coinc_cfg,
-    input logic [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] ctrl_coinc_pair_map,
+    input logic [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] regs_pair_map,
+    input logic [2*NUM_BLOCKS-1:0][2*NUM_BLOCKS-1:0] ctrl_coinc_pair_map,
     input logic [NUM_BLOCKS-1:0][COARSE_OFFSET_W-1:0] ctrl_build_coarse_offset,
     input logic [ENERGY_SHIFT_W-1:0] ctrl_build_energy_shift,
+
+    // Cascade
+    input kgl_casc_cfg_t ctrl_casc_cfg,
+    input logic ctrl_casc_idle,
+    input logic ctrl_casc_restart,
+    input kgl_casc_status_t casc_ctrl_status,
 
     // Table port
     input logic ctrl_build_table_valid,
@@ -67,6 +74,7 @@ module kgl_ctrl_chk
   localparam logic [15:0] TABLE_DATA_ADDRESS = 16'h0064;
   localparam logic [15:0] STATUS_ADDRESS = 16'h000C;
   localparam logic [15:0] COMMIT_ADDRESS = 16'h0028;
+  localparam logic [15:0] CASC_SLACK_ADDRESS = 16'h0204;
   localparam int unsigned REGISTER_WAIT = 2;
   localparam int unsigned TABLE_WAIT_LIMIT = 64;
 
@@ -214,10 +222,11 @@ module kgl_ctrl_chk
       apb_prdata
   ));
 
-  // Time base
+  // Time base. With the cascade on, a sync also needs the peer idle.
   logic sync_accept;
 
-  assign sync_accept = sync && !regs_run && status_idle_q;
+  assign sync_accept = sync && !regs_run && status_idle_q &&
+      (!ctrl_casc_cfg.enable || casc_ctrl_status.peer_idle);
 
   a_count_steps_by_one :
   assert property (@(posedge clk) disable iff (!checking) $past(
@@ -469,7 +478,54 @@ module kgl_ctrl_chk
       ctrl_build_coarse_offset
   ) && $stable(
       ctrl_build_energy_shift
+  ) && $stable(
+      {ctrl_casc_cfg.enable, ctrl_casc_cfg.position, ctrl_casc_cfg.slack}
   ));
+
+  // Cascade settings and the pair map that goes with them
+  function automatic logic ring_map_ok(
+      input logic enable, input logic [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] own,
+      input logic [2*NUM_BLOCKS-1:0][2*NUM_BLOCKS-1:0] ring);
+    for (int row = 0; row < 2 * int'(NUM_BLOCKS); row++) begin
+      for (int column = 0; column < 2 * int'(NUM_BLOCKS); column++) begin
+        if (ring[row][column] != ring[column][row]) begin
+          return 1'b0;
+        end
+        if (!enable && ring[row][column] !=
+            (row < int'(NUM_BLOCKS) && column < int'(NUM_BLOCKS) && own[row][column])) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_casc_slack_legal :
+  assert property (@(posedge clk) disable iff (!checking)
+      32'(ctrl_casc_cfg.slack) >= CASC_SLACK_MIN);
+  a_casc_position_off :
+  assert property (@(posedge clk) disable iff (!checking)
+      !ctrl_casc_cfg.enable |-> !ctrl_casc_cfg.position);
+  a_casc_coinc_cfg :
+  assert property (@(posedge clk) disable iff (!checking)
+      ctrl_coinc_cfg.ring_enable == ctrl_casc_cfg.enable &&
+      ctrl_coinc_cfg.ring_position == ctrl_casc_cfg.position);
+  a_casc_pair_map :
+  assert property (@(posedge clk) disable iff (!checking)
+      ring_map_ok(ctrl_casc_cfg.enable, regs_pair_map, ctrl_coinc_pair_map));
+  a_casc_idle :
+  assert property (@(posedge clk) disable iff (!checking)
+      ctrl_casc_idle == (status_idle_q && !regs_run));
+  a_casc_restart :
+  assert property (@(posedge clk) disable iff (!checking) $past(
+      rst_n
+  ) |-> ctrl_casc_restart == $past(
+      sync_accept
+  ));
+  a_casc_slack_error :
+  assert property (@(posedge clk) disable iff (!checking)
+      apb_pready && apb_pwrite && apb_paddr == CASC_SLACK_ADDRESS &&
+      32'(apb_pwdata[CASC_SLACK_W-1:0]) < CASC_SLACK_MIN |-> apb_pslverr);
 
   // Delayed window legal
   a_coinc_delay_legal :

@@ -67,9 +67,17 @@ module kgl_ctrl
 
     // Coincidences
     output kgl_coinc_cfg_t ctrl_coinc_cfg,
-    output logic [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] ctrl_coinc_pair_map,
+    output logic [2*NUM_BLOCKS-1:0][2*NUM_BLOCKS-1:0] ctrl_coinc_pair_map,
     input kgl_coinc_events_t coinc_ctrl_events,
     input logic coinc_ctrl_idle,
+
+    // Cascade port
+    output kgl_casc_cfg_t ctrl_casc_cfg,
+    output logic ctrl_casc_idle,
+    output logic ctrl_casc_restart,
+    input kgl_casc_events_t casc_ctrl_events,
+    input kgl_casc_status_t casc_ctrl_status,
+    input logic casc_ctrl_idle,
 
     // Egress
     output logic [3:0][QUANTUM_W-1:0] ctrl_egress_quantum,
@@ -88,7 +96,7 @@ module kgl_ctrl
 );
 
   // APB request
-  logic [6:0] apb_regs_word;
+  logic [8:0] apb_regs_word;
   logic [31:0] apb_regs_wdata;
   logic apb_regs_write;
   logic apb_regs_time_read;
@@ -107,6 +115,8 @@ module kgl_ctrl
   kgl_count_t regs_sync_value;
   logic [31:0] regs_frame_period;
   kgl_coinc_cfg_t regs_coinc_cfg;
+  logic [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] regs_pair_map;
+  logic [7:0][31:0] regs_casc_settings;
   kgl_table_e regs_table_select;
   logic [BLOCK_W-1:0] regs_table_block;
   logic [TABLE_INDEX_W-1:0] regs_table_index;
@@ -118,6 +128,7 @@ module kgl_ctrl
   kgl_count_t time_count_next;
   kgl_count_t time_horizon;
   logic time_sync_ignored;
+  logic time_casc_restart;
   logic time_frame_boundary;
   kgl_count_t time_frame_count;
   logic [31:0] time_frame_number;
@@ -133,6 +144,11 @@ module kgl_ctrl
   logic [NUM_BLOCKS-1:0][COARSE_OFFSET_W-1:0] block_coarse_offset;
   logic [NUM_BLOCKS-1:0][31:0] counters_apb_block_data;
   logic [31:0] counters_regs_global_data;
+  logic [31:0] counters_casc_data;
+
+  // Cascade
+  logic [31:0] casc_regs_data;
+  kgl_casc_cfg_t casc_cfg;
   logic [NUM_BLOCKS-1:0][31:0] counters_frame_accepted;
   logic [NUM_BLOCKS-1:0][31:0] counters_frame_pileup;
   logic [NUM_BLOCKS-1:0][31:0] counters_frame_loss;
@@ -201,6 +217,7 @@ module kgl_ctrl
       .time_regs_count_next       (time_count_next),
       .time_regs_frame_number_next(time_frame_number_next),
       .counters_regs_global_data  (counters_regs_global_data),
+      .casc_regs_data             (casc_regs_data),
       .lane_ctrl_walk_data        (lane_ctrl_walk_data),
       .time_regs_egress_apply     (time_egress_apply),
       .regs_run                   (regs_run),
@@ -209,7 +226,8 @@ module kgl_ctrl
       .regs_sync_value            (regs_sync_value),
       .regs_frame_period          (regs_frame_period),
       .regs_coinc_cfg             (regs_coinc_cfg),
-      .regs_pair_map              (ctrl_coinc_pair_map),
+      .regs_pair_map              (regs_pair_map),
+      .regs_casc_settings         (regs_casc_settings),
       .regs_energy_shift          (ctrl_build_energy_shift),
       .regs_high_water            (ctrl_egress_high_water),
       .regs_quantum               (ctrl_egress_quantum),
@@ -225,6 +243,8 @@ module kgl_ctrl
       .sync                  (sync),
       .regs_time_run         (regs_run),
       .status_time_idle      (status_idle_q),
+      .casc_time_enable      (casc_cfg.enable),
+      .casc_time_peer_idle   (casc_ctrl_status.peer_idle),
       .regs_time_sync_value  (regs_sync_value),
       .regs_time_frame_period(regs_frame_period),
       .time_count            (time_count),
@@ -232,6 +252,7 @@ module kgl_ctrl
       .time_count_next       (time_count_next),
       .time_horizon          (time_horizon),
       .time_sync_ignored     (time_sync_ignored),
+      .time_casc_restart     (time_casc_restart),
       .time_frame_boundary   (time_frame_boundary),
       .time_frame_count      (time_frame_count),
       .time_frame_number     (time_frame_number),
@@ -293,14 +314,34 @@ module kgl_ctrl
       .egress_ctrl_singles_drop_block(egress_ctrl_singles_drop_block),
       .coinc_ctrl_events             (coinc_ctrl_events),
       .time_counters_sync_ignored    (time_sync_ignored),
+      .casc_ctrl_events              (casc_ctrl_events),
       .apb_counters_block_word       (apb_blocks_word[3:0]),
       .counters_apb_block_data       (counters_apb_block_data),
       .apb_counters_global_word      (apb_regs_word[2:0]),
       .counters_apb_global_data      (counters_regs_global_data),
+      .apb_counters_casc_word        (apb_regs_word[3:0]),
+      .counters_apb_casc_data        (counters_casc_data),
       .counters_frame_accepted       (counters_frame_accepted),
       .counters_frame_pileup         (counters_frame_pileup),
       .counters_frame_loss           (counters_frame_loss),
       .counters_frame_dead_time      (counters_frame_dead_time)
+  );
+
+  kgl_ctrl_casc #(
+      .NUM_BLOCKS(NUM_BLOCKS)
+  ) u_casc (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .apb_casc_write     (apb_regs_write),
+      .apb_casc_word      (apb_regs_word),
+      .apb_casc_wdata     (apb_regs_wdata),
+      .casc_regs_data     (casc_regs_data),
+      .casc_ctrl_status   (casc_ctrl_status),
+      .counters_casc_data (counters_casc_data),
+      .regs_casc_settings (regs_casc_settings),
+      .regs_casc_pair_map (regs_pair_map),
+      .ctrl_casc_cfg      (casc_cfg),
+      .ctrl_coinc_pair_map(ctrl_coinc_pair_map)
   );
 
   kgl_ctrl_frame #(
@@ -330,7 +371,7 @@ module kgl_ctrl
       status_idle_q <= 1'b1;
     end else begin
       status_idle_q <= &lane_ctrl_idle && build_ctrl_idle && admit_ctrl_idle &&
-          merge_ctrl_idle && coinc_ctrl_idle;
+          merge_ctrl_idle && coinc_ctrl_idle && casc_ctrl_idle;
     end
   end
 
@@ -352,8 +393,15 @@ module kgl_ctrl
   assign ctrl_admit_horizon = time_horizon;
   assign ctrl_admit_share_cfg = block_share_cfg;
   assign ctrl_merge_horizon = time_horizon;
-  assign ctrl_coinc_cfg = regs_coinc_cfg;
+  always_comb begin
+    ctrl_coinc_cfg = regs_coinc_cfg;
+    ctrl_coinc_cfg.ring_enable = casc_cfg.enable;
+    ctrl_coinc_cfg.ring_position = casc_cfg.position;
+  end
   assign ctrl_egress_share_cfg = block_share_cfg;
   assign ctrl_egress_singles_enable = singles_enable_q;
+  assign ctrl_casc_cfg = casc_cfg;
+  assign ctrl_casc_idle = status_idle_q && !regs_run;
+  assign ctrl_casc_restart = time_casc_restart;
 
 endmodule

@@ -24,7 +24,7 @@ module kgl_ctrl_apb
     output logic apb_pslverr,
 
     // Request to the register files, held from the decode cycle to completion
-    output logic [6:0] apb_regs_word,
+    output logic [8:0] apb_regs_word,
     output logic [31:0] apb_regs_wdata,
     output logic apb_regs_write,
     output logic apb_regs_time_read,
@@ -66,14 +66,21 @@ module kgl_ctrl_apb
   } access_state_e;
 
   // Global words, offset / 4
-  localparam logic [6:0] WORD_TIME_LO = 7'd6;
-  localparam logic [6:0] WORD_FRAME_NUMBER = 7'd9;
-  localparam logic [6:0] WORD_COINC_WINDOW = 7'd12;
-  localparam logic [6:0] WORD_COINC_DELAY = 7'd13;
-  localparam logic [6:0] WORD_TABLE_DATA = 7'd25;
-  localparam logic [6:0] WORD_PAIR_MAP = 7'd32;
-  localparam logic [6:0] WORD_COUNTERS = 7'd64;
-  localparam logic [6:0] GLOBAL_COUNTERS = 7'd6;
+  localparam logic [8:0] WORD_TIME_LO = 9'd6;
+  localparam logic [8:0] WORD_FRAME_NUMBER = 9'd9;
+  localparam logic [8:0] WORD_COINC_WINDOW = 9'd12;
+  localparam logic [8:0] WORD_COINC_DELAY = 9'd13;
+  localparam logic [8:0] WORD_ENERGY_SHIFT = 9'd16;
+  localparam logic [8:0] WORD_TABLE_DATA = 9'd25;
+  localparam logic [8:0] WORD_PAIR_MAP = 9'd32;
+  localparam logic [8:0] WORD_COUNTERS = 9'd64;
+  localparam logic [8:0] GLOBAL_COUNTERS = 9'd6;
+  localparam logic [8:0] WORD_CASC = 9'd128;
+  localparam logic [8:0] WORD_CASC_SLACK = 9'd129;
+  localparam logic [8:0] WORD_CASC_STATUS = 9'd130;
+  localparam logic [8:0] WORD_CASC_COUNTERS = 9'd132;
+  localparam logic [8:0] CASC_COUNTERS = 9'd7;
+  localparam logic [8:0] WORD_CASC_PAIR_MAP = 9'd256;
 
   // Block words, offset / 4
   localparam logic [5:0] WORD_COARSE_OFFSET = 6'd9;
@@ -88,31 +95,40 @@ module kgl_ctrl_apb
   localparam int unsigned DELAY_MAX = COINC_DELAY_MAX;
 
   // Mapped, read-only and run-static words of the global page
-  function automatic logic global_mapped(input logic [6:0] word);
-    if (word >= WORD_COUNTERS) begin
+  function automatic logic global_mapped(input logic [8:0] word);
+    if (word >= WORD_CASC_PAIR_MAP) begin
+      return 32'(word - WORD_CASC_PAIR_MAP) < 4 * NUM_BLOCKS;
+    end else if (word >= WORD_CASC) begin
+      return word < WORD_CASC_COUNTERS + CASC_COUNTERS && word != WORD_CASC_STATUS + 9'd1;
+    end else if (word >= WORD_COUNTERS) begin
       return word < WORD_COUNTERS + GLOBAL_COUNTERS;
     end else if (word >= WORD_PAIR_MAP) begin
       return 32'(word - WORD_PAIR_MAP) < NUM_BLOCKS;
     end
     unique case (word)
-      7'd11, 7'd18, 7'd19, 7'd26, 7'd27, 7'd28, 7'd29, 7'd30, 7'd31: return 1'b0;
+      9'd11, 9'd18, 9'd19, 9'd26, 9'd27, 9'd28, 9'd29, 9'd30, 9'd31: return 1'b0;
       default: return 1'b1;
     endcase
   endfunction
 
-  function automatic logic global_read_only(input logic [6:0] word);
-    if (word >= WORD_COUNTERS) begin
+  function automatic logic global_read_only(input logic [8:0] word);
+    if (word >= WORD_CASC_PAIR_MAP) begin
+      return 1'b0;
+    end else if (word >= WORD_CASC) begin
+      return word >= WORD_CASC_STATUS;
+    end else if (word >= WORD_COUNTERS) begin
       return 1'b1;
     end
     unique case (word)
-      7'd0, 7'd1, 7'd3, 7'd6, 7'd7, 7'd9: return 1'b1;
+      9'd0, 9'd1, 9'd3, 9'd6, 9'd7, 9'd9: return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
 
-  function automatic logic global_run_static(input logic [6:0] word);
-    return (word >= WORD_COINC_WINDOW && word <= 7'd16) ||
-        (word >= WORD_PAIR_MAP && word < WORD_COUNTERS);
+  function automatic logic global_run_static(input logic [8:0] word);
+    return (word >= WORD_COINC_WINDOW && word <= WORD_ENERGY_SHIFT) ||
+        (word >= WORD_PAIR_MAP && word < WORD_COUNTERS) ||
+        word == WORD_CASC || word == WORD_CASC_SLACK || word >= WORD_CASC_PAIR_MAP;
   endfunction
 
   access_state_e state_q;
@@ -126,7 +142,7 @@ module kgl_ctrl_apb
   logic global_page;
   logic block_page;
   logic [BLOCK_W-1:0] block_index;
-  logic [6:0] global_word;
+  logic [8:0] global_word;
   logic [5:0] block_word;
   logic mapped;
   logic read_only;
@@ -146,6 +162,7 @@ module kgl_ctrl_apb
 
   // Checks
   logic coinc_bad;
+  logic slack_bad;
   logic table_bad;
   logic static_error;
   logic table_port;
@@ -174,18 +191,17 @@ module kgl_ctrl_apb
   assign block_page = address_q[15:14] == 2'b00 &&
       (address_q[13:12] == 2'b01 || address_q[13:12] == 2'b10);
   assign block_index = {address_q[13], address_q[11:8]};
-  assign global_word = address_q[8:2];
+  assign global_word = address_q[10:2];
   assign block_word = address_q[7:2];
-  assign time_low = global_page && address_q[11:9] == 3'd0 && global_word == WORD_TIME_LO;
-  assign live = time_low || (global_page && address_q[11:9] == 3'd0 &&
-      global_word == WORD_FRAME_NUMBER);
+  assign time_low = global_page && !address_q[11] && global_word == WORD_TIME_LO;
+  assign live = time_low || (global_page && !address_q[11] && global_word == WORD_FRAME_NUMBER);
 
   always_comb begin
     mapped = 1'b0;
     read_only = 1'b0;
     run_static = 1'b0;
     if (global_page) begin
-      mapped = address_q[11:9] == 3'd0 && global_mapped(global_word);
+      mapped = !address_q[11] && global_mapped(global_word);
       read_only = global_read_only(global_word);
       run_static = global_run_static(global_word);
     end else if (block_page) begin
@@ -273,6 +289,9 @@ module kgl_ctrl_apb
     end
   end
 
+  assign slack_bad = global_s2_q && write_q && global_word == WORD_CASC_SLACK &&
+      wdata_q[CASC_SLACK_W-1:0] < CASC_SLACK_W'(CASC_SLACK_MIN);
+
   always_comb begin
     table_bad = 32'(regs_apb_table_block) >= NUM_BLOCKS;
     unique case (regs_apb_table_select)
@@ -289,7 +308,7 @@ module kgl_ctrl_apb
   end
 
   assign static_error = !mapped_s2_q || (write_q && (read_only_s2_q || strobe_q != 4'hF)) ||
-      coinc_bad || (table_data_s2_q && table_bad);
+      coinc_bad || slack_bad || (table_data_s2_q && table_bad);
   assign table_port = table_data_s2_q && !static_error && regs_apb_table_select != TABLE_WALK;
 
   always_comb begin

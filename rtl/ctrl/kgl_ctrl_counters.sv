@@ -2,7 +2,8 @@
 // Lane strobes are registered and then counted by per-counter incrementers,
 // because every lane can report in every instant. Block builder, admission
 // and singles-list events carry a block index and go through shared
-// incrementers. LOSS sums its sources per block in its own adder.
+// incrementers. LOSS sums its sources per block in its own adder. The
+// cascade counters take several events per cycle, each in its own adder.
 module kgl_ctrl_counters
   import kgl_pkg::*;
 #(
@@ -19,12 +20,15 @@ module kgl_ctrl_counters
     input logic [BLOCK_W-1:0] egress_ctrl_singles_drop_block,
     input kgl_coinc_events_t coinc_ctrl_events,
     input logic time_counters_sync_ignored,
+    input kgl_casc_events_t casc_ctrl_events,
 
     // Register reads
     input logic [3:0] apb_counters_block_word,
     output logic [NUM_BLOCKS-1:0][31:0] counters_apb_block_data,
     input logic [2:0] apb_counters_global_word,
     output logic [31:0] counters_apb_global_data,
+    input logic [3:0] apb_counters_casc_word,
+    output logic [31:0] counters_apb_casc_data,
 
     // Values for frame marks
     output logic [NUM_BLOCKS-1:0][31:0] counters_frame_accepted,
@@ -56,6 +60,8 @@ module kgl_ctrl_counters
   localparam int unsigned ADMIT_KINDS = 4;
   localparam int unsigned BUILD_KINDS = 2;
   localparam int unsigned GLOBAL_WORDS = 6;
+  localparam int unsigned CASC_WORDS = 7;
+  localparam int unsigned CASC_WORD_FIRST = 4;
   localparam int unsigned LOSS_INCREMENT_W = 3;
 
   // Admission events
@@ -282,6 +288,56 @@ module kgl_ctrl_counters
     counters_apb_global_data = '0;
     if (32'(apb_counters_global_word) < GLOBAL_WORDS) begin
       counters_apb_global_data = global_q[apb_counters_global_word];
+    end
+  end
+
+  // Cascade counters, in register order from CASC_TX_SINGLES
+  kgl_casc_events_t casc_events_s1_q;
+  logic [CASC_WORDS-1:0][31:0] casc_q;
+  logic [3:0] casc_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      casc_events_s1_q <= '0;
+    end else begin
+      casc_events_s1_q <= casc_ctrl_events;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      casc_q <= '0;
+    end else begin
+      if (casc_events_s1_q.tx_single) begin
+        casc_q[0] <= casc_q[0] + 32'd1;
+      end
+      if (casc_events_s1_q.tx_drop) begin
+        casc_q[1] <= casc_q[1] + 32'd1;
+      end
+      if (casc_events_s1_q.rx_single) begin
+        casc_q[2] <= casc_q[2] + 32'd1;
+      end
+      if (casc_events_s1_q.rx_late) begin
+        casc_q[3] <= casc_q[3] + 32'd1;
+      end
+      if (casc_events_s1_q.rx_lost != '0) begin
+        casc_q[4] <= casc_q[4] + 32'(casc_events_s1_q.rx_lost);
+      end
+      if (casc_events_s1_q.rx_error) begin
+        casc_q[5] <= casc_q[5] + 32'd1;
+      end
+      if (coinc_events_s1_q.withheld != '0) begin
+        casc_q[6] <= casc_q[6] + 32'(coinc_events_s1_q.withheld);
+      end
+    end
+  end
+
+  assign casc_index = apb_counters_casc_word - 4'(CASC_WORD_FIRST);
+
+  always_comb begin
+    counters_apb_casc_data = '0;
+    if (32'(casc_index) < CASC_WORDS) begin
+      counters_apb_casc_data = casc_q[casc_index];
     end
   end
 

@@ -11,7 +11,7 @@ module kgl_ctrl_regs
 
     // Register access
     input logic apb_regs_write,
-    input logic [6:0] apb_regs_word,
+    input logic [8:0] apb_regs_word,
     input logic [31:0] apb_regs_wdata,
     input logic apb_regs_time_read,
     input logic apb_regs_table_step,
@@ -24,6 +24,7 @@ module kgl_ctrl_regs
     input kgl_count_t time_regs_count_next,
     input logic [31:0] time_regs_frame_number_next,
     input logic [31:0] counters_regs_global_data,
+    input logic [31:0] casc_regs_data,
     input logic [NUM_BLOCKS-1:0][WALK_W-1:0] lane_ctrl_walk_data,
 
     // Quanta apply at frame boundaries or while the run bit is clear
@@ -37,6 +38,7 @@ module kgl_ctrl_regs
     output logic [31:0] regs_frame_period,
     output kgl_coinc_cfg_t regs_coinc_cfg,
     output logic [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] regs_pair_map,
+    output logic [7:0][31:0] regs_casc_settings,
     output logic [ENERGY_SHIFT_W-1:0] regs_energy_shift,
     output logic [6:0] regs_high_water,
     output logic [3:0][QUANTUM_W-1:0] regs_quantum,
@@ -47,28 +49,29 @@ module kgl_ctrl_regs
 );
 
   // Register words, offset / 4
-  localparam logic [6:0] WORD_ID = 7'd0;
-  localparam logic [6:0] WORD_BUILD = 7'd1;
-  localparam logic [6:0] WORD_CTRL = 7'd2;
-  localparam logic [6:0] WORD_STATUS = 7'd3;
-  localparam logic [6:0] WORD_SYNC_VALUE_LO = 7'd4;
-  localparam logic [6:0] WORD_SYNC_VALUE_HI = 7'd5;
-  localparam logic [6:0] WORD_TIME_LO = 7'd6;
-  localparam logic [6:0] WORD_TIME_HI = 7'd7;
-  localparam logic [6:0] WORD_FRAME_PERIOD = 7'd8;
-  localparam logic [6:0] WORD_FRAME_NUMBER = 7'd9;
-  localparam logic [6:0] WORD_COMMIT = 7'd10;
-  localparam logic [6:0] WORD_COINC_WINDOW = 7'd12;
-  localparam logic [6:0] WORD_COINC_DELAY = 7'd13;
-  localparam logic [6:0] WORD_COINC_POLICY = 7'd14;
-  localparam logic [6:0] WORD_ENERGY_WINDOW = 7'd15;
-  localparam logic [6:0] WORD_ENERGY_SHIFT = 7'd16;
-  localparam logic [6:0] WORD_HIGH_WATER = 7'd17;
-  localparam logic [6:0] WORD_QUANTUM = 7'd20;
-  localparam logic [6:0] WORD_TABLE_ADDR = 7'd24;
-  localparam logic [6:0] WORD_TABLE_DATA = 7'd25;
-  localparam logic [6:0] WORD_PAIR_MAP = 7'd32;
-  localparam logic [6:0] WORD_COUNTERS = 7'd64;
+  localparam logic [8:0] WORD_ID = 9'd0;
+  localparam logic [8:0] WORD_BUILD = 9'd1;
+  localparam logic [8:0] WORD_CTRL = 9'd2;
+  localparam logic [8:0] WORD_STATUS = 9'd3;
+  localparam logic [8:0] WORD_SYNC_VALUE_LO = 9'd4;
+  localparam logic [8:0] WORD_SYNC_VALUE_HI = 9'd5;
+  localparam logic [8:0] WORD_TIME_LO = 9'd6;
+  localparam logic [8:0] WORD_TIME_HI = 9'd7;
+  localparam logic [8:0] WORD_FRAME_PERIOD = 9'd8;
+  localparam logic [8:0] WORD_FRAME_NUMBER = 9'd9;
+  localparam logic [8:0] WORD_COMMIT = 9'd10;
+  localparam logic [8:0] WORD_COINC_WINDOW = 9'd12;
+  localparam logic [8:0] WORD_COINC_DELAY = 9'd13;
+  localparam logic [8:0] WORD_COINC_POLICY = 9'd14;
+  localparam logic [8:0] WORD_ENERGY_WINDOW = 9'd15;
+  localparam logic [8:0] WORD_ENERGY_SHIFT = 9'd16;
+  localparam logic [8:0] WORD_HIGH_WATER = 9'd17;
+  localparam logic [8:0] WORD_QUANTUM = 9'd20;
+  localparam logic [8:0] WORD_TABLE_ADDR = 9'd24;
+  localparam logic [8:0] WORD_TABLE_DATA = 9'd25;
+  localparam logic [8:0] WORD_PAIR_MAP = 9'd32;
+  localparam logic [8:0] WORD_COUNTERS = 9'd64;
+  localparam logic [8:0] WORD_CASC = 9'd128;
 
   localparam logic [31:0] ID_VALUE = 32'h4B47_4C01;
   localparam logic [31:0] BUILD_VALUE = {
@@ -84,7 +87,9 @@ module kgl_ctrl_regs
       prompt_enable: 1'b1,
       delayed_enable: 1'b1,
       energy_low: '0,
-      energy_high: '1
+      energy_high: '1,
+      ring_enable: 1'b0,
+      ring_position: 1'b0
   };
 
   logic run_q;
@@ -106,6 +111,15 @@ module kgl_ctrl_regs
   logic [4:0] pair_index;
   logic [1:0] quantum_index;
   logic [WALK_W-1:0] walk_data;
+
+  // Read values of the settings in the cascade digest
+  logic [31:0] sync_low_word;
+  logic [31:0] sync_high_word;
+  logic [31:0] window_word;
+  logic [31:0] delay_word;
+  logic [31:0] policy_word;
+  logic [31:0] energy_window_word;
+  logic [31:0] energy_shift_word;
 
   assign pair_index = apb_regs_word[4:0];
   assign quantum_index = apb_regs_word[1:0];
@@ -145,7 +159,7 @@ module kgl_ctrl_regs
         end
         WORD_ENERGY_SHIFT: energy_shift_q <= apb_regs_wdata[3:0];
         WORD_HIGH_WATER: high_water_q <= apb_regs_wdata[6:0];
-        WORD_QUANTUM, WORD_QUANTUM + 7'd1, WORD_QUANTUM + 7'd2, WORD_QUANTUM + 7'd3: begin
+        WORD_QUANTUM, WORD_QUANTUM + 9'd1, WORD_QUANTUM + 9'd2, WORD_QUANTUM + 9'd3: begin
           quantum_shadow_q[quantum_index] <= apb_regs_wdata[15:0];
         end
         default: ;
@@ -172,7 +186,7 @@ module kgl_ctrl_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pair_map_q[row] <= '1;
-      end else if (apb_regs_write && apb_regs_word == WORD_PAIR_MAP + 7'(row)) begin
+      end else if (apb_regs_write && apb_regs_word == WORD_PAIR_MAP + 9'(row)) begin
         pair_map_q[row] <= apb_regs_wdata;
       end
     end
@@ -204,6 +218,14 @@ module kgl_ctrl_regs
       apb_regs_wdata[NUM_BLOCKS-1:0] : '0;
 
   // Reads
+  assign sync_low_word = sync_value_q[31:0];
+  assign sync_high_word = {16'd0, sync_value_q[47:32]};
+  assign window_word = 32'(coinc_q.window);
+  assign delay_word = 32'(coinc_q.delay);
+  assign policy_word = {26'd0, coinc_q.delayed_enable, coinc_q.prompt_enable, 2'd0, coinc_q.policy};
+  assign energy_window_word = {coinc_q.energy_high, coinc_q.energy_low};
+  assign energy_shift_word = 32'(energy_shift_q);
+
   always_comb begin
     walk_data = '0;
     for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
@@ -215,7 +237,9 @@ module kgl_ctrl_regs
 
   always_comb begin
     regs_apb_data = '0;
-    if (apb_regs_word >= WORD_COUNTERS) begin
+    if (apb_regs_word >= WORD_CASC) begin
+      regs_apb_data = casc_regs_data;
+    end else if (apb_regs_word >= WORD_COUNTERS) begin
       regs_apb_data = counters_regs_global_data;
     end else if (apb_regs_word >= WORD_PAIR_MAP) begin
       for (int row = 0; row < int'(NUM_BLOCKS); row++) begin
@@ -229,22 +253,18 @@ module kgl_ctrl_regs
         WORD_BUILD: regs_apb_data = BUILD_VALUE;
         WORD_CTRL: regs_apb_data[2:0] = {snapshot_q, singles_q, run_q};
         WORD_STATUS: regs_apb_data[1:0] = {|blocks_regs_commit_pending, status_regs_idle};
-        WORD_SYNC_VALUE_LO: regs_apb_data = sync_value_q[31:0];
-        WORD_SYNC_VALUE_HI: regs_apb_data[15:0] = sync_value_q[47:32];
+        WORD_SYNC_VALUE_LO: regs_apb_data = sync_low_word;
+        WORD_SYNC_VALUE_HI: regs_apb_data = sync_high_word;
         WORD_TIME_HI: regs_apb_data[15:0] = time_high_q;
         WORD_FRAME_PERIOD: regs_apb_data = frame_period_q;
         WORD_COMMIT: regs_apb_data[NUM_BLOCKS-1:0] = blocks_regs_commit_pending;
-        WORD_COINC_WINDOW: regs_apb_data[7:0] = coinc_q.window;
-        WORD_COINC_DELAY: regs_apb_data[10:0] = coinc_q.delay;
-        WORD_COINC_POLICY: begin
-          regs_apb_data[1:0] = coinc_q.policy;
-          regs_apb_data[4]   = coinc_q.prompt_enable;
-          regs_apb_data[5]   = coinc_q.delayed_enable;
-        end
-        WORD_ENERGY_WINDOW: regs_apb_data = {coinc_q.energy_high, coinc_q.energy_low};
-        WORD_ENERGY_SHIFT: regs_apb_data[3:0] = energy_shift_q;
+        WORD_COINC_WINDOW: regs_apb_data = window_word;
+        WORD_COINC_DELAY: regs_apb_data = delay_word;
+        WORD_COINC_POLICY: regs_apb_data = policy_word;
+        WORD_ENERGY_WINDOW: regs_apb_data = energy_window_word;
+        WORD_ENERGY_SHIFT: regs_apb_data = energy_shift_word;
         WORD_HIGH_WATER: regs_apb_data[6:0] = high_water_q;
-        WORD_QUANTUM, WORD_QUANTUM + 7'd1, WORD_QUANTUM + 7'd2, WORD_QUANTUM + 7'd3: begin
+        WORD_QUANTUM, WORD_QUANTUM + 9'd1, WORD_QUANTUM + 9'd2, WORD_QUANTUM + 9'd3: begin
           regs_apb_data[15:0] = quantum_shadow_q[quantum_index];
         end
         WORD_TABLE_ADDR: begin
@@ -286,6 +306,16 @@ module kgl_ctrl_regs
     end
   end
   assign regs_energy_shift = energy_shift_q;
+  assign regs_casc_settings = {
+    energy_shift_word,
+    energy_window_word,
+    policy_word,
+    delay_word,
+    window_word,
+    sync_high_word,
+    sync_low_word,
+    BUILD_VALUE
+  };
   assign regs_high_water = high_water_q;
   assign regs_quantum = quantum_active_q;
   assign regs_table_select = table_select_q;

@@ -1,6 +1,7 @@
 // Time base, sync, merge horizon and frame timer.
 // The phase steps every cycle and the 48-bit count steps when it wraps. A sync
-// loads the count only while the run bit is clear and the chip is idle. Frame
+// loads the count only while the run bit is clear and the chip is idle, and
+// with the cascade on only while the peer reports idle as well. Frame
 // boundaries and commit slots are flagged in the cycle after a count step.
 // The next count and frame number also go to the read path, so a read shows
 // the value standing in the cycle it completes.
@@ -13,6 +14,8 @@ module kgl_ctrl_time
     input logic sync,
     input logic regs_time_run,
     input logic status_time_idle,
+    input logic casc_time_enable,
+    input logic casc_time_peer_idle,
     input kgl_count_t regs_time_sync_value,
     input logic [31:0] regs_time_frame_period,
 
@@ -21,6 +24,7 @@ module kgl_ctrl_time
     output kgl_count_t time_count_next,
     output kgl_count_t time_horizon,
     output logic time_sync_ignored,
+    output logic time_casc_restart,
     output logic time_frame_boundary,
     output kgl_count_t time_frame_count,
     output logic [31:0] time_frame_number,
@@ -36,6 +40,7 @@ module kgl_ctrl_time
   kgl_count_t count_step_q;
   kgl_count_t horizon_q;
   logic sync_accept;
+  logic sync_loaded_q;
   logic instant_end;
 
   logic run_prev_q;
@@ -55,7 +60,8 @@ module kgl_ctrl_time
   logic [31:0] frame_number_q;
   logic [31:0] frame_number_next;
 
-  assign sync_accept = sync && !regs_time_run && status_time_idle;
+  assign sync_accept = sync && !regs_time_run && status_time_idle &&
+      (!casc_time_enable || casc_time_peer_idle);
   assign instant_end = phase_q == 2'd3;
 
   // Phase and count
@@ -161,9 +167,11 @@ module kgl_ctrl_time
     if (!rst_n) begin
       step_q <= 1'b0;
       count_new_q <= 1'b0;
+      sync_loaded_q <= 1'b0;
     end else begin
       step_q <= instant_end && !sync_accept;
       count_new_q <= instant_end || sync_accept;
+      sync_loaded_q <= sync_accept;
     end
   end
 
@@ -172,6 +180,7 @@ module kgl_ctrl_time
   assign time_count_next = count_next;
   assign time_horizon = horizon_q;
   assign time_sync_ignored = sync && !sync_accept;
+  assign time_casc_restart = sync_loaded_q;
   assign time_frame_boundary = boundary_q;
   assign time_frame_count = count_q;
   assign time_frame_number = frame_number_q;
