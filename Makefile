@@ -61,6 +61,8 @@ UNIT_CONFIGS := \
   kgl_merge@NUM_BLOCKS=4 \
   kgl_merge@NUM_BLOCKS=5 \
   kgl_merge@NUM_BLOCKS=32 \
+  kgl_cascade@NUM_BLOCKS=4 \
+  kgl_cascade@NUM_BLOCKS=32 \
   kgl_coinc@NUM_BLOCKS=4 \
   kgl_coinc@NUM_BLOCKS=32
 
@@ -104,6 +106,7 @@ ELAB_ITEMS := $(foreach config,$(ELAB_TOPS),$(call elab_stamp,$(config)):$(confi
 UNIT_TESTS := $(sort $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb_*.sv))))
 include dv/lane/lane.mk
 include dv/top/top.mk
+include dv/ring/ring.mk
 TOP_TESTS ?= $(TOP_TESTS_ALL)
 TESTS := $(UNIT_TESTS) $(LANE_TESTS) $(TOP_TESTS)
 SIM_BUILDS := $(notdir $(UNIT_TESTS)) $(LANE_BUILDS) $(sort $(foreach test,$(TOP_TESTS),$(SIM_$(test))))
@@ -284,7 +287,7 @@ $(BUILD)/formal/%.pass: dv/formal/%.sby FORCE
 # the rows whose test passes on the product run in CI; the others wait for it.
 MUTANT_TESTS ?= kgl_fifo kgl_skid kgl_rr_arb kgl_ram_1r1w kgl_ram_1rw kgl_reset_sync \
   kgl_merge kgl_coinc kgl_egress_singles_sched kgl_lane kgl_top_reset kgl_top_chain \
-  kgl_top_snapshot kgl_top_counters
+  kgl_top_snapshot kgl_top_counters kgl_cascade_link kgl_cascade_ring
 
 # Survivors listed in the README, waived or waiting for a new test
 MUTANT_KNOWN ?=

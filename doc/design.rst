@@ -1,14 +1,16 @@
 Kinglet-DAQ design
 ==================
 
-This document describes how the chip implements ``doc/interface.rst``. Each
-detector block has its own lane, which runs at one sample per cycle with four
-channels in rotation and never stalls. Everything after the lanes is shared.
-The block builder takes one hit per cycle from all lanes, admission decides
-which singles enter the shared buffer, the merge releases them in time order,
-the coincidence unit pairs them, and the egress schedules all classes onto
-the output stream. ``kgl_ctrl`` holds the registers, counters and the time
-base.
+This document describes how the chip implements the interface specification
+and the cascade port specification. Each detector block has its own lane,
+which runs at one sample per cycle with four channels in rotation and never
+stalls. Everything after the lanes is shared. The block builder takes one hit
+per cycle from all lanes, admission decides which singles enter the shared
+buffer, and the merge releases them in time order. The cascade unit sends them
+to the other chip of a two-chip ring and joins them with that chip's singles
+into the ring stream, the coincidence unit pairs the ring stream, and the
+egress schedules all classes onto the output stream. ``kgl_ctrl`` holds the
+registers, counters and the time base.
 
 Every stage is sized for 450 MHz at the slow ASAP7 corner, where a 32-bit add
 takes about 1.1 ns and a 16 x 16 multiply about 1.5 ns of the 2.22 ns cycle.
@@ -75,6 +77,9 @@ Throughput
      - one single per cycle while winners come from different blocks, and
        one per ``log2(NUM_BLOCKS) + 2`` cycles when one block wins repeatedly
        (64 M/s at 32 blocks)
+   * - cascade unit
+     - one single per two cycles on the link and through the ring merge
+       (225 M/s)
    * - coincidence unit
      - one single per cycle in each window processor
    * - egress
@@ -89,6 +94,8 @@ coincidences a few M beats/s, which leaves about 130 M beats/s for snapshots.
 .. include:: design_build_admit.rst
 
 .. include:: design_merge_coinc.rst
+
+.. include:: design_cascade.rst
 
 .. include:: design_egress.rst
 

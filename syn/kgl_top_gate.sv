@@ -31,7 +31,17 @@ module kgl_top #(
     output logic [63:0] m_axis_tdata,
     output logic m_axis_tvalid,
     output logic m_axis_tlast,
-    input logic m_axis_tready
+    input logic m_axis_tready,
+
+    // Cascade link to the other chip
+    output logic [63:0] m_casc_tdata,
+    output logic m_casc_tvalid,
+    output logic m_casc_tlast,
+    input logic m_casc_tready,
+    input logic [63:0] s_casc_tdata,
+    input logic s_casc_tvalid,
+    input logic s_casc_tlast,
+    output logic s_casc_tready
 );
 
   // The netlist has no parameters, so a bench of another build must stop here

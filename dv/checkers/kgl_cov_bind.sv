@@ -21,9 +21,9 @@ bind kgl_top kgl_top_cov #(
     .admit_ctrl_event          (admit_ctrl_event),
     .admit_merge_head_valid    (admit_merge_head_valid),
     .admit_merge_pending       (admit_merge_pending),
-    .merge_coinc_single_valid  (merge_coinc_single_valid),
-    .merge_coinc_single        (merge_coinc_single),
-    .coinc_merge_single_ready  (coinc_merge_single_ready),
+    .merge_casc_single_valid   (merge_casc_single_valid),
+    .merge_casc_single         (merge_casc_single),
+    .casc_merge_single_ready   (casc_merge_single_ready),
     .ctrl_coinc_cfg            (ctrl_coinc_cfg),
     .ctrl_coinc_pair_map       (ctrl_coinc_pair_map),
     .coinc_egress_prompt_valid (coinc_egress_prompt_valid),
@@ -43,6 +43,8 @@ bind kgl_ctrl kgl_ctrl_cov u_kgl_ctrl_cov (
     .sync                   (sync),
     .regs_run               (regs_run),
     .status_idle_q          (status_idle_q),
+    .ctrl_casc_cfg          (ctrl_casc_cfg),
+    .casc_ctrl_status       (casc_ctrl_status),
     .egress_ctrl_frame_taken(egress_ctrl_frame_taken)
 );
 
@@ -68,6 +70,7 @@ bind kgl_ctrl_apb kgl_ctrl_apb_cov #(
     .read_only_s2_q    (read_only_s2_q),
     .strobe_q          (strobe_q),
     .coinc_bad         (coinc_bad),
+    .slack_bad         (slack_bad),
     .table_data_s2_q   (table_data_s2_q),
     .table_bad         (table_bad),
     .error_q           (error_q),
@@ -146,4 +149,64 @@ bind kgl_egress_snap_sched kgl_egress_snap_sched_cov #(
     .lane_valid_q(lane_valid_q),
     .in_flight_q (in_flight_q),
     .holding     (holding)
+);
+
+bind kgl_cascade_send kgl_cascade_cov u_kgl_cascade_cov (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .send_drop                 (event_tx_drop),
+    .send_progress_start       (start_progress),
+    .send_fifo_empty           (fifo_empty),
+    .receive_split             (1'b0),
+    .receive_gap               (1'b0),
+    .receive_lost              ('0),
+    .receive_full              (1'b0),
+    .ring_late                 (1'b0),
+    .ring_timeout              (1'b0),
+    .ring_remote_progress_valid(1'b0),
+    .ring_gap_merge            (1'b0),
+    .ring_gap_expire           (1'b0),
+    .ring_both_heads           (1'b0),
+    .ring_equal_times          (1'b0),
+    .ring_local_stalled        (1'b0)
+);
+
+bind kgl_cascade_receive kgl_cascade_cov u_kgl_cascade_cov (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .send_drop                 (1'b0),
+    .send_progress_start       (1'b0),
+    .send_fifo_empty           (1'b1),
+    .receive_split             (split),
+    .receive_gap               (gap_valid),
+    .receive_lost              (event_rx_lost),
+    .receive_full              (count_q == COUNT_W'(DEPTH)),
+    .ring_late                 (1'b0),
+    .ring_timeout              (1'b0),
+    .ring_remote_progress_valid(1'b0),
+    .ring_gap_merge            (1'b0),
+    .ring_gap_expire           (1'b0),
+    .ring_both_heads           (1'b0),
+    .ring_equal_times          (1'b0),
+    .ring_local_stalled        (1'b0)
+);
+
+bind kgl_cascade_ring kgl_cascade_cov u_kgl_cascade_cov (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .send_drop                 (1'b0),
+    .send_progress_start       (1'b0),
+    .send_fifo_empty           (1'b1),
+    .receive_split             (1'b0),
+    .receive_gap               (1'b0),
+    .receive_lost              ('0),
+    .receive_full              (1'b0),
+    .ring_late                 (event_rx_late),
+    .ring_timeout              (timeout),
+    .ring_remote_progress_valid(remote_usable),
+    .ring_gap_merge            (add && !free_found && !clear),
+    .ring_gap_expire           (|expire && !clear),
+    .ring_both_heads           (stage1_run && local_present && remote_live),
+    .ring_equal_times          (local_time == remote_time),
+    .ring_local_stalled        (local_valid && !local_ready)
 );

@@ -22,11 +22,11 @@ module kgl_top_cov
     input kgl_single_event_t                                    admit_ctrl_event,
     input logic              [              NUM_BLOCKS-1:0]     admit_merge_head_valid,
     input logic              [              NUM_BLOCKS-1:0]     admit_merge_pending,
-    input logic                                                 merge_coinc_single_valid,
-    input kgl_single_t                                          merge_coinc_single,
-    input logic                                                 coinc_merge_single_ready,
+    input logic                                                 merge_casc_single_valid,
+    input kgl_single_t                                          merge_casc_single,
+    input logic                                                 casc_merge_single_ready,
     input kgl_coinc_cfg_t                                       ctrl_coinc_cfg,
-    input logic              [              NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] ctrl_coinc_pair_map,
+    input logic              [            2*NUM_BLOCKS-1:0][2*NUM_BLOCKS-1:0] ctrl_coinc_pair_map,
     input logic                                                 coinc_egress_prompt_valid,
     input kgl_coinc_t                                           coinc_egress_prompt,
     input logic                                                 egress_coinc_prompt_ready,
@@ -44,6 +44,7 @@ module kgl_top_cov
   localparam int unsigned FLOOD_COUNT_W = 4;
   localparam logic [FLOOD_COUNT_W-1:0] FLOOD_ARRIVALS = FLOOD_COUNT_W'(6);
   localparam int unsigned INDEX_W = $clog2(NUM_BLOCKS);
+  localparam int unsigned RING_INDEX_W = $clog2(2 * NUM_BLOCKS);
 
   // Stream state
   logic in_packet_q;
@@ -86,13 +87,13 @@ module kgl_top_cov
   logic in_window;
   logic map_allows;
 
-  assign merged = merge_coinc_single_valid && coinc_merge_single_ready;
-  assign merged_difference = merge_coinc_single.time_stamp - last_single_q.time_stamp;
-  assign other_block = last_valid_q && merge_coinc_single.block != last_single_q.block;
+  assign merged = merge_casc_single_valid && casc_merge_single_ready;
+  assign merged_difference = merge_casc_single.time_stamp - last_single_q.time_stamp;
+  assign other_block = last_valid_q && merge_casc_single.block != last_single_q.block;
   assign in_window = merged_difference <= kgl_time_t'(ctrl_coinc_cfg.window);
   assign map_allows =
-      ctrl_coinc_pair_map[INDEX_W'(merge_coinc_single.block)][INDEX_W'(last_single_q.block)] &&
-      ctrl_coinc_pair_map[INDEX_W'(last_single_q.block)][INDEX_W'(merge_coinc_single.block)];
+      ctrl_coinc_pair_map[RING_INDEX_W'(merge_casc_single.block)][RING_INDEX_W'(last_single_q.block)] &&
+      ctrl_coinc_pair_map[RING_INDEX_W'(last_single_q.block)][RING_INDEX_W'(merge_casc_single.block)];
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -100,7 +101,7 @@ module kgl_top_cov
       last_single_q <= '0;
     end else if (merged) begin
       last_valid_q <= 1'b1;
-      last_single_q <= merge_coinc_single;
+      last_single_q <= merge_casc_single;
     end
   end
 
@@ -207,8 +208,8 @@ module kgl_top_cov
   c_energy_outside_window :
   cover property (@(posedge clk) disable iff (!rst_sync_n)
       merged && ctrl_coinc_cfg.prompt_enable &&
-      (merge_coinc_single.energy < ctrl_coinc_cfg.energy_low ||
-       merge_coinc_single.energy > ctrl_coinc_cfg.energy_high));
+      (merge_casc_single.energy < ctrl_coinc_cfg.energy_low ||
+       merge_casc_single.energy > ctrl_coinc_cfg.energy_high));
 
   // Coincidence records
   c_prompt_across_wrap :
@@ -239,7 +240,7 @@ module kgl_top_cov
       stall_cycles_q >= LONG_STALL && coinc_egress_delayed_valid && !egress_coinc_delayed_ready);
   c_merge_held_long_stall :
   cover property (@(posedge clk) disable iff (!rst_sync_n)
-      stall_cycles_q >= LONG_STALL && merge_coinc_single_valid && !coinc_merge_single_ready);
+      stall_cycles_q >= LONG_STALL && merge_casc_single_valid && !casc_merge_single_ready);
   c_singles_list_drop :
   cover property (@(posedge clk) disable iff (!rst_sync_n) egress_ctrl_singles_drop);
 

@@ -6,6 +6,7 @@
 #include <stdint.h>
 
 #define KGL_MODEL_MAX_BLOCKS 32
+#define KGL_MODEL_RING_BLOCKS (2 * KGL_MODEL_MAX_BLOCKS)
 #define KGL_MODEL_CHANNELS 4
 #define KGL_MODEL_COUNT_MASK ((UINT64_C(1) << 48) - 1)
 #define KGL_MODEL_TIME_MASK ((UINT64_C(1) << 54) - 1)
@@ -51,6 +52,18 @@ enum kgl_model_global_counter {
     KGL_GLOBAL_DELAY_LINE_DROPS,
     KGL_GLOBAL_SYNCS_IGNORED,
     KGL_GLOBAL_COUNTERS
+};
+
+/* Cascade counters, in register order from 0x210 */
+enum kgl_model_casc_counter {
+    KGL_CASC_TX_SINGLES,
+    KGL_CASC_TX_DROP,
+    KGL_CASC_RX_SINGLES,
+    KGL_CASC_RX_LATE,
+    KGL_CASC_RX_LOST,
+    KGL_CASC_RX_ERROR,
+    KGL_CASC_PAIR_LOST,
+    KGL_CASC_COUNTERS
 };
 
 enum kgl_model_class {
@@ -162,6 +175,10 @@ struct kgl_model_global_config {
     uint32_t quantum[4];
     uint32_t pair_map[KGL_MODEL_MAX_BLOCKS];
     uint32_t coarse_offset[KGL_MODEL_MAX_BLOCKS];
+    int casc_enable;
+    int casc_position;
+    int casc_slack;
+    uint64_t casc_pair_map[KGL_MODEL_RING_BLOCKS];
 };
 
 /* Records */
@@ -376,8 +393,8 @@ struct kgl_coinc_window {
     uint64_t first_sequence;
     uint64_t next_sequence;
     uint64_t decide_sequence;
-    int alive[KGL_MODEL_MAX_BLOCKS][2];
-    uint64_t alive_time[KGL_MODEL_MAX_BLOCKS][2];
+    int alive[KGL_MODEL_RING_BLOCKS][2];
+    uint64_t alive_time[KGL_MODEL_RING_BLOCKS][2];
     struct kgl_fifo records;
 };
 
@@ -415,6 +432,11 @@ struct kgl_model {
     struct kgl_coinc_window delayed;
     uint32_t global_counter[KGL_GLOBAL_COUNTERS];
     uint32_t warning[KGL_WARNINGS];
+
+    /* cascade: the chip joined on the board and released singles not yet in the ring stream */
+    struct kgl_model *peer;
+    struct kgl_fifo ring_released;
+    uint32_t casc_counter[KGL_CASC_COUNTERS];
 
     struct kgl_checker *checker;
 };
@@ -456,6 +478,7 @@ int kgl_model_state(const struct kgl_model *model, int block);
 uint32_t kgl_model_pending(const struct kgl_model *model);
 uint32_t kgl_model_counter(const struct kgl_model *model, int block, int counter);
 uint32_t kgl_model_global_counter(const struct kgl_model *model, int counter);
+uint32_t kgl_model_casc_counter(const struct kgl_model *model, int counter);
 uint32_t kgl_model_warnings(const struct kgl_model *model, int warning);
 uint32_t kgl_model_delay_line_edge(const struct kgl_model *model, int offset, int dropped);
 int kgl_model_block_exact(const struct kgl_model *model, int block);
@@ -481,6 +504,18 @@ const struct kgl_model_single *kgl_model_single_peek(const struct kgl_model *mod
 
 /* Test entry to the back end: a single as it leaves the block builder */
 void kgl_model_inject_single(struct kgl_model *model, const struct kgl_model_single *single);
+
+/* Cascade. Two joined models form one ring while both have CASC_CTRL.ENABLE set,
+ * and the records of each then carry global blocks. */
+int kgl_model_ring_join(struct kgl_model *first, struct kgl_model *second);
+void kgl_model_ring_leave(struct kgl_model *model);
+int kgl_model_ring_linked(const struct kgl_model *model);
+int kgl_model_ring_owned(const struct kgl_model *model, int global_block);
+int kgl_model_peer_idle(const struct kgl_model *model);
+uint32_t kgl_model_casc_status(const struct kgl_model *model);
+uint16_t kgl_model_casc_digest(const struct kgl_model *model);
+uint16_t kgl_model_casc_crc_word(uint16_t crc, uint32_t word);
+uint16_t kgl_model_casc_check_code(uint64_t header, uint64_t last);
 
 /* Channel chain and block builder arithmetic */
 int32_t kgl_model_sat(int64_t value, int width);
@@ -549,6 +584,22 @@ int kgl_dpi_heff(int id, int block);
 int kgl_dpi_commit_taken(int id, int block);
 int kgl_dpi_counter(int id, int block, int offset);
 int kgl_dpi_global_counter(int id, int address);
+/* 0 when the two models now form one ring */
+int kgl_dpi_ring_join(int id0, int id1);
+/* 0 when the model was joined and now stands alone */
+int kgl_dpi_ring_leave(int id);
+/* 1 while the chip shares one ring stream with its peer */
+int kgl_dpi_ring_linked(int id);
+/* 1 when the chip owns the ring block */
+int kgl_dpi_ring_owned(int id, int global_block);
+/* Expected cascade counter, named by its offset from 0x210 to 0x228 */
+int kgl_dpi_casc_counter(int id, int address);
+/* Expected CASC_STATUS of a quiet chip */
+int kgl_dpi_casc_status(int id);
+/* Settings digest that the chip's progress packets carry */
+int kgl_dpi_casc_digest(int id);
+/* Check code of a two-beat cascade packet from its header and last beat */
+int kgl_dpi_casc_check_code(long long header, long long last);
 int kgl_dpi_block_exact(int id, int block);
 int kgl_dpi_warnings(int id, int kind);
 int kgl_dpi_delay_line_edge(int id, int offset, int dropped);
@@ -596,6 +647,10 @@ void kgl_lane_cycle(struct kgl_model *model, int block);
 void kgl_lane_tick(struct kgl_model *model, int block);
 void kgl_lane_apply(struct kgl_model *model, int block);
 void kgl_back_single(struct kgl_model *model, const struct kgl_model_single *single);
+void kgl_back_release_all(struct kgl_model *model);
+void kgl_coinc_take(struct kgl_model *model, const struct kgl_model_single *single);
+void kgl_coinc_advance(struct kgl_model *model, uint64_t progress, int all);
+void kgl_ring_advance(struct kgl_model *model, int all);
 void kgl_back_instant(struct kgl_model *model);
 void kgl_back_flush(struct kgl_model *model);
 void kgl_back_clear_block(struct kgl_model *model, int block);

@@ -132,6 +132,9 @@ void kgl_model_global_reset_config(struct kgl_model_global_config *config)
     config->quantum[KGL_CLASS_SNAPSHOT] = 64;
     for (b = 0; b < KGL_MODEL_MAX_BLOCKS; b++)
         config->pair_map[b] = 0xFFFFFFFFu;
+    config->casc_slack = 64;
+    for (b = 0; b < KGL_MODEL_RING_BLOCKS; b++)
+        config->casc_pair_map[b] = ~UINT64_C(0);
 }
 
 /* Coincidence windows */
@@ -164,6 +167,15 @@ static int energy_ok(const struct kgl_model *model, unsigned energy)
     return energy >= model->global.energy_low && energy <= model->global.energy_high;
 }
 
+/* Ring blocks with ENABLE set, the chip's own blocks with it clear */
+static int pair_allowed(const struct kgl_model *model, int a, int b)
+{
+    if (model->global.casc_enable)
+        return ((model->global.casc_pair_map[a] >> b) & 1u) &&
+               ((model->global.casc_pair_map[b] >> a) & 1u);
+    return ((model->global.pair_map[a] >> b) & 1u) && ((model->global.pair_map[b] >> a) & 1u);
+}
+
 static int is_candidate(const struct kgl_model *model, const struct kgl_coinc_window *window,
                         const struct kgl_coinc_item *earlier, const struct kgl_coinc_item *later)
 {
@@ -179,7 +191,7 @@ static int is_candidate(const struct kgl_model *model, const struct kgl_coinc_wi
         return 0;
     if (a == b)
         return 0;
-    if (!((model->global.pair_map[a] >> b) & 1u) || !((model->global.pair_map[b] >> a) & 1u))
+    if (!pair_allowed(model, a, b))
         return 0;
     return energy_ok(model, earlier->single.energy) && energy_ok(model, later->single.energy);
 }
@@ -220,8 +232,10 @@ static void window_add(struct kgl_model *model, struct kgl_coinc_window *window,
     /* one alive single per block and stream in the window array */
     if (window->alive[block][copy] &&
         kgl_time_difference(time, window->alive_time[block][copy]) <= 2 * model->global.window) {
-        model->global_counter[KGL_GLOBAL_WINDOW_OVERFLOWS]++;
-        model->warning[KGL_WARN_WINDOW_OVERFLOW]++;
+        if (kgl_model_ring_owned(model, block)) {
+            model->global_counter[KGL_GLOBAL_WINDOW_OVERFLOWS]++;
+            model->warning[KGL_WARN_WINDOW_OVERFLOW]++;
+        }
         item->excluded = 1;
         return;
     }
@@ -272,6 +286,8 @@ static void decide_pair(struct kgl_model *model, struct kgl_coinc_window *window
 
     if (window->delayed && copy->single.block >= original->single.block)
         return;
+    if (!kgl_model_ring_owned(model, window->delayed ? copy->single.block : earlier->single.block))
+        return;
     if (!report) {
         model->global_counter[KGL_GLOBAL_KILLED_MULTIPLES]++;
         return;
@@ -293,13 +309,14 @@ static void decide_pair(struct kgl_model *model, struct kgl_coinc_window *window
 }
 
 /* Decides every single whose window closed at the progress, in stream order */
-static void window_decide(struct kgl_model *model, struct kgl_coinc_window *window, int all)
+static void window_decide(struct kgl_model *model, struct kgl_coinc_window *window,
+                          uint64_t progress, int all)
 {
     while (window->decide_sequence < window->next_sequence) {
         struct kgl_coinc_item *later = window_item(window, window->decide_sequence);
         int index;
 
-        if (!all && kgl_time_difference(model->progress, later->time) < model->global.window)
+        if (!all && kgl_time_difference(progress, later->time) < model->global.window)
             break;
         for (index = 0; index < later->candidates; index++)
             decide_pair(model, window, window_item(window, later->candidate[index]), later);
@@ -512,34 +529,51 @@ static void note_delay_line_edge(struct kgl_model *model, uint64_t time, int dro
         model->delay_line_edge[offset + 1][dropped]++;
 }
 
+/* A single of the stream into the coincidence unit, which carries its global block */
+void kgl_coinc_take(struct kgl_model *model, const struct kgl_model_single *single)
+{
+    int owned = kgl_model_ring_owned(model, single->block);
+    int dropped;
+
+    if (model->global.prompt_enable)
+        window_add(model, &model->prompt, single, single->time, 0);
+    if (model->global.delayed_enable) {
+        *(struct kgl_model_single *)kgl_fifo_push(&model->delayed_originals) = *single;
+        dropped = delay_line_held(model, single->time) == KGL_MODEL_DELAY_LINE;
+        if (owned)
+            note_delay_line_edge(model, single->time, dropped);
+        if (dropped && owned) {
+            model->global_counter[KGL_GLOBAL_DELAY_LINE_DROPS]++;
+            model->warning[KGL_WARN_DELAY_LINE]++;
+        } else if (!dropped) {
+            *(struct kgl_model_single *)kgl_fifo_push(&model->delay_line) = *single;
+        }
+    }
+}
+
 static void release(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];
     struct kgl_model_single single = *(struct kgl_model_single *)kgl_fifo_at(&block->buffer, 0);
-    int dropped;
 
     kgl_fifo_pop(&block->buffer);
     if (block->pool_entries > 0)
         block->pool_entries--;
     if (block->active.singles && model->global.singles)
         *(struct kgl_model_single *)kgl_fifo_push(&block->singles_list) = single;
-    if (model->global.prompt_enable)
-        window_add(model, &model->prompt, &single, single.time, 0);
-    if (model->global.delayed_enable) {
-        *(struct kgl_model_single *)kgl_fifo_push(&model->delayed_originals) = single;
-        dropped = delay_line_held(model, single.time) == KGL_MODEL_DELAY_LINE;
-        note_delay_line_edge(model, single.time, dropped);
-        if (dropped) {
-            model->global_counter[KGL_GLOBAL_DELAY_LINE_DROPS]++;
-            model->warning[KGL_WARN_DELAY_LINE]++;
-        } else {
-            *(struct kgl_model_single *)kgl_fifo_push(&model->delay_line) = single;
-        }
+    if (!model->global.casc_enable) {
+        kgl_coinc_take(model, &single);
+        return;
     }
+
+    /* with the cascade on, the single waits for its place in the ring stream */
+    single.block += model->global.casc_position * model->num_blocks;
+    *(struct kgl_model_single *)kgl_fifo_push(&model->ring_released) = single;
+    model->casc_counter[KGL_CASC_TX_SINGLES]++;
 }
 
 /* Originals and copies up to the progress, the original first on equal times */
-static void merge_delayed(struct kgl_model *model, int all)
+static void merge_delayed(struct kgl_model *model, uint64_t progress, int all)
 {
     for (;;) {
         const struct kgl_model_single *original = kgl_fifo_at(&model->delayed_originals, 0);
@@ -547,7 +581,7 @@ static void merge_delayed(struct kgl_model *model, int all)
         uint64_t time;
 
         if (copy != NULL && !all &&
-            kgl_time_difference(copy_time(model, copy), model->progress) > 0)
+            kgl_time_difference(copy_time(model, copy), progress) > 0)
             copy = NULL;
         if (original == NULL && copy == NULL)
             break;
@@ -594,9 +628,26 @@ static void back_advance(struct kgl_model *model, int all)
     if (!all)
         model->progress = merge_progress(model, progress);
 
-    window_decide(model, &model->prompt, all);
-    merge_delayed(model, all);
-    window_decide(model, &model->delayed, all);
+    if (model->global.casc_enable)
+        kgl_ring_advance(model, all);
+    else
+        kgl_coinc_advance(model, model->progress, all);
+}
+
+void kgl_back_release_all(struct kgl_model *model)
+{
+    int b;
+
+    while ((b = next_release(model, 0, 1)) >= 0)
+        release(model, b);
+}
+
+/* Decisions up to the progress of the coincidence unit's input stream */
+void kgl_coinc_advance(struct kgl_model *model, uint64_t progress, int all)
+{
+    window_decide(model, &model->prompt, progress, all);
+    merge_delayed(model, progress, all);
+    window_decide(model, &model->delayed, progress, all);
 
     /* A flush decides everything, as an idle chip has empty window arrays, so
      * no entry may refuse a single after an accepted sync moves time back */
@@ -625,6 +676,7 @@ int kgl_back_empty(const struct kgl_model *model)
             return 0;
     }
     return model->delayed_originals.count == 0 && model->delay_line.count == 0 &&
+           model->ring_released.count == 0 &&
            model->prompt.decide_sequence == model->prompt.next_sequence &&
            model->delayed.decide_sequence == model->delayed.next_sequence;
 }
@@ -633,6 +685,7 @@ void kgl_back_init(struct kgl_model *model)
 {
     kgl_fifo_init(&model->delayed_originals, sizeof(struct kgl_model_single));
     kgl_fifo_init(&model->delay_line, sizeof(struct kgl_model_single));
+    kgl_fifo_init(&model->ring_released, sizeof(struct kgl_model_single));
     window_init(&model->prompt, 0);
     window_init(&model->delayed, 1);
 }
@@ -641,6 +694,7 @@ void kgl_back_free(struct kgl_model *model)
 {
     kgl_fifo_free(&model->delayed_originals);
     kgl_fifo_free(&model->delay_line);
+    kgl_fifo_free(&model->ring_released);
     kgl_fifo_free(&model->prompt.items);
     kgl_fifo_free(&model->prompt.records);
     kgl_fifo_free(&model->delayed.items);
@@ -651,6 +705,7 @@ void kgl_back_reset(struct kgl_model *model)
 {
     kgl_fifo_clear(&model->delayed_originals);
     kgl_fifo_clear(&model->delay_line);
+    kgl_fifo_clear(&model->ring_released);
     model->delay_line_left_valid = 0;
     memset(model->delay_line_edge, 0, sizeof model->delay_line_edge);
     window_reset(&model->prompt);
@@ -658,6 +713,7 @@ void kgl_back_reset(struct kgl_model *model)
     model->progress = (64 * ((model->count - KGL_MODEL_MERGE_BOUND) & KGL_MODEL_COUNT_MASK) - 1) &
                       KGL_MODEL_TIME_MASK;
     memset(model->global_counter, 0, sizeof model->global_counter);
+    memset(model->casc_counter, 0, sizeof model->casc_counter);
 }
 
 /* Life cycle */
@@ -699,6 +755,7 @@ void kgl_model_free(struct kgl_model *model)
 
     if (model == NULL)
         return;
+    kgl_model_ring_leave(model);
     for (b = 0; b < KGL_MODEL_MAX_BLOCKS; b++) {
         kgl_fifo_free(&model->block[b].buffer);
         kgl_fifo_free(&model->block[b].hits);
@@ -900,7 +957,8 @@ void kgl_model_cycle(struct kgl_model *model, int sync)
     memset(model->lane, 0, sizeof model->lane);
 
     if (sync) {
-        if (!model->global.run && kgl_model_idle(model)) {
+        if (!model->global.run && kgl_model_idle(model) &&
+            (!model->global.casc_enable || kgl_model_peer_idle(model))) {
             accepted = 1;
         } else {
             model->global_counter[KGL_GLOBAL_SYNCS_IGNORED]++;
@@ -1020,6 +1078,13 @@ uint32_t kgl_model_global_counter(const struct kgl_model *model, int counter)
     if (counter < 0 || counter >= KGL_GLOBAL_COUNTERS)
         return 0;
     return model->global_counter[counter];
+}
+
+uint32_t kgl_model_casc_counter(const struct kgl_model *model, int counter)
+{
+    if (counter < 0 || counter >= KGL_CASC_COUNTERS)
+        return 0;
+    return model->casc_counter[counter];
 }
 
 /* offset -1, 0 or 1 of the deciding copy from the single, copied or dropped */

@@ -20,7 +20,7 @@ struct handle {
     uint32_t table_address;
     uint32_t time_high;
     uint32_t shadow[KGL_MAX_BLOCKS][KGL_BLK_STATUS / 4];
-    uint32_t global_word[KGL_REG_SYNCS_IGNORED / 4 + 1];
+    uint32_t global_word[KGL_REG_CASC_PAIR_MAP_HI(KGL_MODEL_RING_BLOCKS - 1) / 4 + 1];
 };
 
 static struct handle handles[MAX_HANDLES];
@@ -116,6 +116,14 @@ static enum access global_access(uint32_t address)
     case KGL_REG_WINDOW_OVERFLOWS:
     case KGL_REG_DELAY_LINE_DROPS:
     case KGL_REG_SYNCS_IGNORED:
+    case KGL_REG_CASC_STATUS:
+    case KGL_REG_CASC_TX_SINGLES:
+    case KGL_REG_CASC_TX_DROP:
+    case KGL_REG_CASC_RX_SINGLES:
+    case KGL_REG_CASC_RX_LATE:
+    case KGL_REG_CASC_RX_LOST:
+    case KGL_REG_CASC_RX_ERROR:
+    case KGL_REG_CASC_PAIR_LOST:
         return ACCESS_RO;
     case KGL_REG_CTRL:
     case KGL_REG_SYNC_VALUE_LO:
@@ -132,6 +140,8 @@ static enum access global_access(uint32_t address)
     case KGL_REG_COINC_POLICY:
     case KGL_REG_ENERGY_WINDOW:
     case KGL_REG_ENERGY_SHIFT:
+    case KGL_REG_CASC_CTRL:
+    case KGL_REG_CASC_SLACK:
         return ACCESS_RS;
     case KGL_REG_QUANTUM_PROMPT:
     case KGL_REG_QUANTUM_DELAYED:
@@ -142,6 +152,9 @@ static enum access global_access(uint32_t address)
         break;
     }
     if (address >= KGL_REG_PAIR_MAP(0) && address <= KGL_REG_PAIR_MAP(KGL_MAX_BLOCKS - 1))
+        return ACCESS_RS;
+    if (address >= KGL_REG_CASC_PAIR_MAP_LO(0) &&
+        address <= KGL_REG_CASC_PAIR_MAP_HI(KGL_MODEL_RING_BLOCKS - 1))
         return ACCESS_RS;
     return ACCESS_NONE;
 }
@@ -171,6 +184,10 @@ static uint32_t global_field_mask(uint32_t address)
         return KGL_QUANTUM_MASK;
     case KGL_REG_TABLE_ADDR:
         return KGL_TABLE_ADDR_INDEX_MASK | KGL_TABLE_ADDR_BLOCK_MASK | KGL_TABLE_ADDR_TABLE_MASK;
+    case KGL_REG_CASC_CTRL:
+        return KGL_CASC_CTRL_ENABLE_MASK | KGL_CASC_CTRL_POSITION_MASK;
+    case KGL_REG_CASC_SLACK:
+        return 0x000000FFu;
     default:
         return 0xFFFFFFFFu;
     }
@@ -345,9 +362,25 @@ static void apply_global(struct handle *handle, uint32_t address, uint32_t value
     case KGL_REG_TABLE_DATA:
         table_access(handle, 1, value, NULL);
         return;
+    case KGL_REG_CASC_CTRL:
+        global->casc_enable =
+            (int)kgl_get32(value, KGL_CASC_CTRL_ENABLE_MASK, KGL_CASC_CTRL_ENABLE_SHIFT);
+        global->casc_position =
+            (int)kgl_get32(value, KGL_CASC_CTRL_POSITION_MASK, KGL_CASC_CTRL_POSITION_SHIFT);
+        break;
+    case KGL_REG_CASC_SLACK:
+        global->casc_slack = (int)(value & 0xFFu);
+        break;
     default:
-        if (address >= KGL_REG_PAIR_MAP(0) && address <= KGL_REG_PAIR_MAP(KGL_MAX_BLOCKS - 1))
+        if (address >= KGL_REG_PAIR_MAP(0) && address <= KGL_REG_PAIR_MAP(KGL_MAX_BLOCKS - 1)) {
             global->pair_map[(address - KGL_REG_PAIR_MAP_BASE) / 4] = value;
+        } else if (address >= KGL_REG_CASC_PAIR_MAP_LO(0) &&
+                   address <= KGL_REG_CASC_PAIR_MAP_HI(KGL_MODEL_RING_BLOCKS - 1)) {
+            uint64_t *row = &global->casc_pair_map[(address - KGL_REG_CASC_PAIR_MAP_BASE) / 8];
+            uint32_t shift = (address & 4u) ? 32u : 0u;
+
+            *row = (*row & ~(UINT64_C(0xFFFFFFFF) << shift)) | ((uint64_t)value << shift);
+        }
         break;
     }
     handle->global_word[address / 4] = value;
@@ -382,6 +415,10 @@ static enum access decode_address(const struct handle *handle, uint32_t address)
     if (address >= KGL_REG_PAIR_MAP(0) && address <= KGL_REG_PAIR_MAP(KGL_MAX_BLOCKS - 1) &&
         (address - KGL_REG_PAIR_MAP_BASE) / 4 >= (uint32_t)handle->model->num_blocks)
         return ACCESS_NONE;
+    if (address >= KGL_REG_CASC_PAIR_MAP_LO(0) &&
+        address <= KGL_REG_CASC_PAIR_MAP_HI(KGL_MODEL_RING_BLOCKS - 1) &&
+        (address - KGL_REG_CASC_PAIR_MAP_BASE) / 8 >= 2u * (uint32_t)handle->model->num_blocks)
+        return ACCESS_NONE;
     return global_access(address);
 }
 
@@ -397,6 +434,12 @@ static int delay_rule_broken(const struct kgl_model *model, uint32_t address, ui
     else
         return 0;
     return delay == 0 || delay > KGL_COINC_DELAY_MAX || 64u * delay <= 2u * window;
+}
+
+/* Only the field is compared, as for COINC_DELAY, so bits above it are ignored */
+static int slack_rule_broken(uint32_t address, uint32_t data)
+{
+    return address == KGL_REG_CASC_SLACK && (data & 0xFFu) < KGL_CASC_SLACK_MIN;
 }
 
 /* Life cycle */
@@ -473,6 +516,12 @@ void kgl_dpi_reset(int id)
     handle->global_word[KGL_REG_QUANTUM_SNAPSHOT / 4] = KGL_QUANTUM_SNAPSHOT_RESET;
     for (block = 0; block < KGL_MAX_BLOCKS; block++)
         handle->global_word[KGL_REG_PAIR_MAP(block) / 4] = KGL_PAIR_MAP_RESET;
+    handle->global_word[KGL_REG_CASC_CTRL / 4] = KGL_CASC_CTRL_RESET;
+    handle->global_word[KGL_REG_CASC_SLACK / 4] = KGL_CASC_SLACK_RESET;
+    for (block = 0; block < KGL_MODEL_RING_BLOCKS; block++) {
+        handle->global_word[KGL_REG_CASC_PAIR_MAP_LO(block) / 4] = KGL_CASC_PAIR_MAP_RESET;
+        handle->global_word[KGL_REG_CASC_PAIR_MAP_HI(block) / 4] = KGL_CASC_PAIR_MAP_RESET;
+    }
 }
 
 /* Registers. An APB write is mirrored in the cycle it completes and takes effect
@@ -494,7 +543,7 @@ int kgl_dpi_apb_write(int id, int address, int data, int strobe)
         return 1;
     if (access == ACCESS_RS && (model->global.run || !kgl_model_idle(model)))
         return 1;
-    if (delay_rule_broken(model, where, value))
+    if (delay_rule_broken(model, where, value) || slack_rule_broken(where, value))
         return 1;
     if (where == KGL_REG_TABLE_DATA && !table_in_range(handle))
         return 1;
@@ -605,6 +654,18 @@ int kgl_dpi_apb_read(int id, int address, int *data)
     case KGL_REG_DELAY_LINE_DROPS:
     case KGL_REG_SYNCS_IGNORED:
         value = kgl_model_global_counter(model, (int)((where - KGL_REG_PROMPTS) / 4));
+        break;
+    case KGL_REG_CASC_STATUS:
+        value = kgl_model_casc_status(model);
+        break;
+    case KGL_REG_CASC_TX_SINGLES:
+    case KGL_REG_CASC_TX_DROP:
+    case KGL_REG_CASC_RX_SINGLES:
+    case KGL_REG_CASC_RX_LATE:
+    case KGL_REG_CASC_RX_LOST:
+    case KGL_REG_CASC_RX_ERROR:
+    case KGL_REG_CASC_PAIR_LOST:
+        value = kgl_model_casc_counter(model, (int)((where - KGL_REG_CASC_TX_SINGLES) / 4));
         break;
     default:
         value = handle->global_word[where / 4];
@@ -750,6 +811,71 @@ int kgl_dpi_global_counter(int id, int address)
     if (model == NULL || address < (int)KGL_REG_PROMPTS || address > (int)KGL_REG_SYNCS_IGNORED)
         return 0;
     return (int)kgl_model_global_counter(model, (address - (int)KGL_REG_PROMPTS) / 4);
+}
+
+/* Cascade */
+
+int kgl_dpi_ring_join(int id0, int id1)
+{
+    struct kgl_model *first = model_of(id0);
+    struct kgl_model *second = model_of(id1);
+
+    if (first == NULL || second == NULL)
+        return 1;
+    return kgl_model_ring_join(first, second);
+}
+
+int kgl_dpi_ring_leave(int id)
+{
+    struct kgl_model *model = model_of(id);
+
+    if (model == NULL || model->peer == NULL)
+        return 1;
+    kgl_model_ring_leave(model);
+    return 0;
+}
+
+int kgl_dpi_ring_linked(int id)
+{
+    struct kgl_model *model = model_of(id);
+
+    return model != NULL && kgl_model_ring_linked(model);
+}
+
+int kgl_dpi_ring_owned(int id, int global_block)
+{
+    struct kgl_model *model = model_of(id);
+
+    return model != NULL && kgl_model_ring_owned(model, global_block);
+}
+
+int kgl_dpi_casc_counter(int id, int address)
+{
+    struct kgl_model *model = model_of(id);
+
+    if (model == NULL || address < (int)KGL_REG_CASC_TX_SINGLES ||
+        address > (int)KGL_REG_CASC_PAIR_LOST)
+        return 0;
+    return (int)kgl_model_casc_counter(model, (address - (int)KGL_REG_CASC_TX_SINGLES) / 4);
+}
+
+int kgl_dpi_casc_status(int id)
+{
+    struct kgl_model *model = model_of(id);
+
+    return model == NULL ? 0 : (int)kgl_model_casc_status(model);
+}
+
+int kgl_dpi_casc_digest(int id)
+{
+    struct kgl_model *model = model_of(id);
+
+    return model == NULL ? 0 : (int)kgl_model_casc_digest(model);
+}
+
+int kgl_dpi_casc_check_code(long long header, long long last)
+{
+    return (int)kgl_model_casc_check_code((uint64_t)header, (uint64_t)last);
 }
 
 int kgl_dpi_block_exact(int id, int block)

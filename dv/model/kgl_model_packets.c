@@ -46,9 +46,9 @@ void kgl_model_encode_coinc(const struct kgl_model_coinc *coinc, struct kgl_mode
     packet->type = type;
     packet->block = coinc->a.block;
     packet->length = 3;
-    packet->beat[0] = header(type, 3, coinc->a.block) |
-                      ((uint64_t)((unsigned)coinc->b.block & 0x1Fu) << 42) |
-                      ((uint64_t)((unsigned)coinc->time_difference & 0xFFFFu) << 26);
+    packet->beat[0] = header(type, 3, 0) | ((uint64_t)((unsigned)coinc->a.block & 0x3Fu) << 46) |
+                      ((uint64_t)((unsigned)coinc->b.block & 0x3Fu) << 40) |
+                      ((uint64_t)((unsigned)coinc->time_difference & 0xFFFFu) << 24);
     packet->beat[1] = ((uint64_t)((unsigned)coinc->a.crystal & 0xFFu) << 56) |
                       (coinc->a.time & KGL_MODEL_TIME_MASK);
     packet->beat[2] = ((uint64_t)(coinc->a.energy & 0xFFFFu) << 48) |
@@ -216,15 +216,15 @@ int kgl_model_decode_coinc(const struct kgl_model_packet *packet, struct kgl_mod
     if (packet->length != 3 || (type != KGL_PACKET_PROMPT && type != KGL_PACKET_DELAYED) ||
         field(first, 59, 52) != 3)
         return 1;
-    if (field(first, 25, 0) != 0 || field(packet->beat[1], 55, 54) != 0 ||
+    if (field(first, 23, 0) != 0 || field(packet->beat[1], 55, 54) != 0 ||
         field(packet->beat[2], 15, 0) != 0 || field(packet->beat[2], 23, 23) != 0 ||
         field(packet->beat[2], 19, 19) != 0)
         return 2;
     memset(coinc, 0, sizeof *coinc);
     coinc->delayed = type == KGL_PACKET_DELAYED;
-    coinc->a.block = (int)field(first, 51, 47);
-    coinc->b.block = (int)field(first, 46, 42);
-    difference = field(first, 41, 26);
+    coinc->a.block = (int)field(first, 51, 46);
+    coinc->b.block = (int)field(first, 45, 40);
+    difference = field(first, 39, 24);
     coinc->time_difference = (difference & 0x8000u) ? (int)difference - 0x10000 : (int)difference;
     coinc->a.crystal = (int)field(packet->beat[1], 63, 56);
     coinc->a.time = packet->beat[1] & KGL_MODEL_TIME_MASK;

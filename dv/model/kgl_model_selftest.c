@@ -1548,7 +1548,7 @@ static void test_packets(void)
 
     memset(&coinc, 0, sizeof coinc);
     coinc.delayed = 1;
-    coinc.b.block = 31;
+    coinc.b.block = 63;
     coinc.time_difference = -1;
     coinc.a.crystal = 0xFF;
     coinc.a.time = KGL_MODEL_TIME_MASK;
@@ -1567,7 +1567,27 @@ static void test_packets(void)
     CHECK_EQ(kgl_coinc_time_difference(packet.beat[0]), -1);
     CHECK_EQ(kgl_model_decode_coinc(&packet, &decoded), 0);
     CHECK_EQ(decoded.time_difference, -1);
-    CHECK_EQ(decoded.b.block, 31);
+    CHECK_EQ(decoded.b.block, 63);
+
+    /* six-bit global blocks of A and B */
+    memset(&coinc, 0, sizeof coinc);
+    coinc.a.block = 63;
+    kgl_model_encode_coinc(&coinc, &packet);
+    CHECK_EQ(packet.beat[0], (UINT64_C(1) << KGL_PKT_TYPE_SHIFT) | (UINT64_C(3) << KGL_PKT_LENGTH_SHIFT) |
+                                 KGL_COINC_BLOCK_A_MASK);
+    coinc.a.block = 37;
+    coinc.b.block = 18;
+    coinc.time_difference = 255;
+    kgl_model_encode_coinc(&coinc, &packet);
+    CHECK_EQ(kgl_get64(packet.beat[0], KGL_COINC_BLOCK_A_MASK, KGL_COINC_BLOCK_A_SHIFT), 37);
+    CHECK_EQ(kgl_get64(packet.beat[0], KGL_COINC_BLOCK_B_MASK, KGL_COINC_BLOCK_B_SHIFT), 18);
+    CHECK_EQ(kgl_coinc_time_difference(packet.beat[0]), 255);
+    CHECK_EQ(kgl_model_decode_coinc(&packet, &decoded), 0);
+    CHECK_EQ(decoded.a.block, 37);
+    CHECK_EQ(decoded.b.block, 18);
+    CHECK_EQ(decoded.time_difference, 255);
+    packet.beat[0] |= UINT64_C(1) << 23;
+    CHECK_EQ(kgl_model_decode_coinc(&packet, &decoded), 2);
 
     /* register offsets from the specification's tables */
     CHECK_EQ(KGL_REG_PAIR_MAP(1), 0x084);
@@ -1754,6 +1774,755 @@ static void test_registers(void)
     kgl_dpi_free(id);
 }
 
+/* Cascade: two joined chips, and a chip of twice the blocks as the whole ring */
+
+static struct kgl_model *ring_chip(int num_blocks, int position)
+{
+    struct kgl_model *model = fresh(num_blocks, 14, 256);
+
+    model->global.casc_enable = 1;
+    model->global.casc_position = position;
+    return model;
+}
+
+static void ring_cycles(struct kgl_model *const *chip, int chips, long cycles)
+{
+    long cycle;
+    int c;
+
+    for (cycle = 0; cycle < cycles; cycle++) {
+        for (c = 0; c < chips; c++)
+            kgl_model_cycle(chip[c], 0);
+    }
+}
+
+/* A single of a ring block, given to the chip at that block's position. Its
+ * crystal follows the ring block, as for the same single of a chip of 2N blocks. */
+static void ring_inject(struct kgl_model *const *chip, int global_block, uint64_t time,
+                        unsigned energy)
+{
+    int n = chip[0]->num_blocks;
+    int c = chip[0]->global.casc_position == global_block / n ? 0 : 1;
+    struct kgl_model_single single = make_single(global_block % n, time, energy);
+
+    single.crystal = 10 + global_block;
+    kgl_model_inject_single(chip[c], &single);
+}
+
+static void ring_finish(struct kgl_model *const *chip)
+{
+    kgl_model_finish(chip[0]);
+    kgl_model_finish(chip[1]);
+}
+
+static void test_ring_equal_times(void)
+{
+    struct kgl_model *chip[2];
+    uint64_t base = 64 * 1000;
+    int swap;
+
+    for (swap = 0; swap < 2; swap++) {
+        int position = swap ? 1 : 0;
+
+        chip[0] = ring_chip(4, position);
+        chip[1] = ring_chip(4, !position);
+        CHECK_EQ(kgl_model_ring_join(chip[0], chip[1]), 0);
+        CHECK_EQ(kgl_model_ring_linked(chip[0]), 1);
+
+        /* equal times go in position order, so position 0 owns the pair */
+        inject(chip[0], 2, base, 400);
+        inject(chip[1], 1, base, 400);
+
+        /* an earlier single of either chip owns its pair */
+        inject(chip[1], 3, base + 3000, 400);
+        inject(chip[0], 0, base + 3010, 400);
+        ring_cycles(chip, 2, 4 * 1400);
+        ring_finish(chip);
+
+        if (!swap) {
+            CHECK_EQ(kgl_model_expect_count(chip[0], KGL_CLASS_PROMPT, 0), 1);
+            expect_coinc(chip[0], 0, 2, 5, base, 0);
+            CHECK_EQ(kgl_model_expect_count(chip[1], KGL_CLASS_PROMPT, 0), 1);
+            expect_coinc(chip[1], 0, 7, 0, base + 3000, 10);
+        } else {
+            CHECK_EQ(kgl_model_expect_count(chip[1], KGL_CLASS_PROMPT, 0), 2);
+            expect_coinc(chip[1], 0, 1, 6, base, 0);
+            expect_coinc(chip[1], 0, 3, 4, base + 3000, 10);
+            CHECK_EQ(kgl_model_expect_count(chip[0], KGL_CLASS_PROMPT, 0), 0);
+        }
+        CHECK_EQ(kgl_model_global_counter(chip[0], KGL_GLOBAL_PROMPTS), swap ? 0 : 1);
+        CHECK_EQ(kgl_model_global_counter(chip[1], KGL_GLOBAL_PROMPTS), swap ? 2 : 1);
+        CHECK_EQ(kgl_model_casc_counter(chip[0], KGL_CASC_TX_SINGLES), 2);
+        CHECK_EQ(kgl_model_casc_counter(chip[0], KGL_CASC_RX_SINGLES), 2);
+        CHECK_EQ(kgl_model_casc_counter(chip[1], KGL_CASC_TX_SINGLES), 2);
+        CHECK_EQ(kgl_model_casc_counter(chip[1], KGL_CASC_RX_SINGLES), 2);
+        CHECK_EQ(kgl_model_casc_counter(chip[1], KGL_CASC_RX_LOST), 0);
+        CHECK_EQ(kgl_model_casc_status(chip[0]),
+                 KGL_CASC_STATUS_PEER_IDLE_MASK);
+        CHECK_EQ(kgl_model_idle(chip[0]) && kgl_model_idle(chip[1]), 1);
+        kgl_model_free(chip[0]);
+        kgl_model_free(chip[1]);
+    }
+}
+
+/* Pairs across the wrap of the time, each owned by the chip of its earlier single */
+static void test_ring_wrap(void)
+{
+    struct kgl_model *chip[2] = {ring_chip(4, 0), ring_chip(4, 1)};
+    uint64_t end = KGL_MODEL_TIME_MASK;
+    int c;
+
+    kgl_model_ring_join(chip[0], chip[1]);
+    for (c = 0; c < 2; c++)
+        chip[c]->global.sync_value = KGL_MODEL_COUNT_MASK - 599;
+    for (c = 0; c < 2; c++)
+        kgl_model_cycle(chip[c], 1);
+    CHECK_EQ(kgl_model_count(chip[0]), KGL_MODEL_COUNT_MASK - 599);
+    CHECK_EQ(kgl_model_count(chip[1]), KGL_MODEL_COUNT_MASK - 599);
+    CHECK_EQ(kgl_model_global_counter(chip[0], KGL_GLOBAL_SYNCS_IGNORED), 0);
+
+    inject(chip[0], 0, end - 9, 400);
+    inject(chip[1], 3, 5, 400);
+    inject(chip[1], 0, 64 * 200 - 3, 400);
+    inject(chip[0], 1, 64 * 200 + 2, 400);
+    ring_cycles(chip, 2, 4 * 1500);
+    ring_finish(chip);
+    CHECK_EQ(kgl_model_expect_count(chip[0], KGL_CLASS_PROMPT, 0), 1);
+    expect_coinc(chip[0], 0, 0, 7, end - 9, 15);
+    CHECK_EQ(kgl_model_expect_count(chip[1], KGL_CLASS_PROMPT, 0), 1);
+    expect_coinc(chip[1], 0, 4, 1, 64 * 200 - 3, 5);
+    CHECK_EQ(kgl_model_warnings(chip[0], KGL_WARN_LATE), 0);
+    CHECK_EQ(kgl_model_warnings(chip[1], KGL_WARN_LATE), 0);
+    kgl_model_free(chip[0]);
+    kgl_model_free(chip[1]);
+
+    /* a chip with the cascade on takes no sync while its peer is missing or busy */
+    chip[0] = ring_chip(4, 0);
+    kgl_model_cycle(chip[0], 1);
+    CHECK_EQ(kgl_model_global_counter(chip[0], KGL_GLOBAL_SYNCS_IGNORED), 1);
+    chip[1] = ring_chip(4, 1);
+    kgl_model_ring_join(chip[0], chip[1]);
+    chip[1]->global.run = 1;
+    kgl_model_cycle(chip[0], 1);
+    CHECK_EQ(kgl_model_global_counter(chip[0], KGL_GLOBAL_SYNCS_IGNORED), 2);
+    chip[1]->global.run = 0;
+    kgl_model_cycle(chip[0], 1);
+    CHECK_EQ(kgl_model_global_counter(chip[0], KGL_GLOBAL_SYNCS_IGNORED), 2);
+    kgl_model_free(chip[0]);
+    kgl_model_free(chip[1]);
+}
+
+/* Ring blocks 0 and 1 on chip 0, ring block 4 on chip 1 between them, so
+ * block 4 has two partners and each chip owns one of the pairs */
+static void run_ring_triple(int policy, unsigned energy_first, unsigned energy_last, int *first,
+                            int *second, int *killed)
+{
+    struct kgl_model *chip[2] = {ring_chip(4, 0), ring_chip(4, 1)};
+    uint64_t base = 64 * 500;
+    const struct kgl_model_coinc *coinc;
+    int c;
+
+    kgl_model_ring_join(chip[0], chip[1]);
+    for (c = 0; c < 2; c++) {
+        chip[c]->global.window = 16;
+        chip[c]->global.policy = policy;
+    }
+    inject(chip[0], 0, base, energy_first);
+    inject(chip[1], 0, base + 10, 300);
+    inject(chip[0], 1, base + 20, energy_last);
+    ring_cycles(chip, 2, 4 * 2000);
+    ring_finish(chip);
+
+    coinc = kgl_model_coinc_peek(chip[0], 0);
+    *first = coinc == NULL ? -1 : 10 * coinc->a.block + coinc->b.block;
+    coinc = kgl_model_coinc_peek(chip[1], 0);
+    *second = coinc == NULL ? -1 : 10 * coinc->a.block + coinc->b.block;
+    CHECK_EQ(kgl_model_expect_count(chip[0], KGL_CLASS_PROMPT, 0) <= 1, 1);
+    CHECK_EQ(kgl_model_expect_count(chip[1], KGL_CLASS_PROMPT, 0) <= 1, 1);
+    killed[0] = (int)kgl_model_global_counter(chip[0], KGL_GLOBAL_KILLED_MULTIPLES);
+    killed[1] = (int)kgl_model_global_counter(chip[1], KGL_GLOBAL_KILLED_MULTIPLES);
+    kgl_model_free(chip[0]);
+    kgl_model_free(chip[1]);
+}
+
+static void test_ring_policies(void)
+{
+    int first;
+    int second;
+    int killed[2];
+
+    run_ring_triple(KGL_MODEL_ALL_PAIRS, 400, 500, &first, &second, killed);
+    CHECK_EQ(first, 4);
+    CHECK_EQ(second, 41);
+    CHECK_EQ(killed[0] + killed[1], 0);
+
+    run_ring_triple(KGL_MODEL_KILL_ALL, 400, 500, &first, &second, killed);
+    CHECK_EQ(first, -1);
+    CHECK_EQ(second, -1);
+    CHECK_EQ(killed[0], 1);
+    CHECK_EQ(killed[1], 1);
+
+    run_ring_triple(KGL_MODEL_HIGHEST, 400, 500, &first, &second, killed);
+    CHECK_EQ(first, -1);
+    CHECK_EQ(second, 41);
+    CHECK_EQ(killed[0], 1);
+    CHECK_EQ(killed[1], 0);
+
+    /* equal energies: the earlier single in ring order wins */
+    run_ring_triple(KGL_MODEL_HIGHEST, 500, 500, &first, &second, killed);
+    CHECK_EQ(first, 4);
+    CHECK_EQ(second, -1);
+    CHECK_EQ(killed[0], 0);
+    CHECK_EQ(killed[1], 1);
+}
+
+/* Overflows and delay-line drops count on the chip that owns the single, and the
+ * delayed window orders blocks by their ring numbers */
+static void test_ring_owner(void)
+{
+    struct kgl_model *chip[2] = {ring_chip(4, 0), ring_chip(4, 1)};
+    struct kgl_model *whole = fresh(8, 14, 256);
+    uint64_t a = 64 * 2000;
+    uint64_t c = 64 * 3000;
+    int index;
+
+    kgl_model_ring_join(chip[0], chip[1]);
+    chip[0]->global.delay = 10;
+    chip[1]->global.delay = 10;
+    whole->global.delay = 10;
+
+    /* copy of ring block 3 before the original of ring block 4, which local
+     * blocks 3 and 0 would leave out, and the other way round */
+    inject(chip[0], 3, a, 300);
+    inject(chip[1], 0, a + 640 + 5, 300);
+    inject(chip[1], 0, c, 300);
+    inject(chip[0], 3, c + 640 - 2, 300);
+    inject(whole, 3, a, 300);
+    inject(whole, 4, a + 640 + 5, 300);
+    inject(whole, 4, c, 300);
+    inject(whole, 3, c + 640 - 2, 300);
+
+    /* a second single of ring block 6 inside 2*WINDOW */
+    inject(chip[1], 2, 64 * 4000, 300);
+    inject(chip[1], 2, 64 * 4000 + 10, 300);
+    inject(whole, 6, 64 * 4000, 300);
+    inject(whole, 6, 64 * 4000 + 10, 300);
+    ring_cycles(chip, 2, 4 * 4600);
+    run_cycles(whole, 4 * 4600);
+    ring_finish(chip);
+    kgl_model_finish(whole);
+
+    CHECK_EQ(kgl_model_expect_count(chip[0], KGL_CLASS_DELAYED, 0), 1);
+    expect_coinc(chip[0], 1, 3, 4, a, 5);
+    CHECK_EQ(kgl_model_expect_count(chip[1], KGL_CLASS_DELAYED, 0), 0);
+    CHECK_EQ(kgl_model_expect_count(whole, KGL_CLASS_DELAYED, 0), 1);
+    CHECK_EQ(kgl_model_global_counter(chip[0], KGL_GLOBAL_KILLED_MULTIPLES), 0);
+    CHECK_EQ(kgl_model_global_counter(chip[1], KGL_GLOBAL_KILLED_MULTIPLES), 0);
+    CHECK_EQ(kgl_model_global_counter(whole, KGL_GLOBAL_WINDOW_OVERFLOWS) > 0, 1);
+    CHECK_EQ(kgl_model_global_counter(chip[0], KGL_GLOBAL_WINDOW_OVERFLOWS), 0);
+    CHECK_EQ(kgl_model_global_counter(chip[1], KGL_GLOBAL_WINDOW_OVERFLOWS),
+             kgl_model_global_counter(whole, KGL_GLOBAL_WINDOW_OVERFLOWS));
+    kgl_model_free(chip[0]);
+    kgl_model_free(chip[1]);
+    kgl_model_free(whole);
+
+    /* 300 singles inside one delay on ring blocks 0 to 7: the last 44 are not
+     * copied, 24 of them on chip 0 and 20 on chip 1 */
+    chip[0] = fresh(4, 14, 512);
+    chip[1] = fresh(4, 14, 512);
+    kgl_model_ring_join(chip[0], chip[1]);
+    for (index = 0; index < 2; index++) {
+        chip[index]->global.casc_enable = 1;
+        chip[index]->global.casc_position = index;
+        chip[index]->global.delay = 1024;
+        chip[index]->global.window = 8;
+    }
+    for (index = 0; index < 300; index++)
+        ring_inject(chip, index % 8, 64 * (2000 + (uint64_t)index) + index % 4, 400);
+    ring_cycles(chip, 2, 4 * 5000);
+    ring_finish(chip);
+    CHECK_EQ(kgl_model_global_counter(chip[0], KGL_GLOBAL_DELAY_LINE_DROPS), 24);
+    CHECK_EQ(kgl_model_global_counter(chip[1], KGL_GLOBAL_DELAY_LINE_DROPS), 20);
+    CHECK_EQ(kgl_model_global_counter(chip[0], KGL_GLOBAL_WINDOW_OVERFLOWS), 0);
+    CHECK_EQ(kgl_model_casc_counter(chip[0], KGL_CASC_TX_SINGLES), 152);
+    CHECK_EQ(kgl_model_casc_counter(chip[1], KGL_CASC_RX_SINGLES), 152);
+    CHECK_EQ(kgl_model_casc_counter(chip[1], KGL_CASC_TX_SINGLES), 148);
+    CHECK_EQ(kgl_model_casc_counter(chip[0], KGL_CASC_RX_SINGLES), 148);
+    kgl_model_free(chip[0]);
+    kgl_model_free(chip[1]);
+}
+
+/* Chips of 32 blocks: ring blocks up to 63 and the upper word of the pair map */
+static void test_ring_large(void)
+{
+    struct kgl_model *chip[2] = {ring_chip(32, 0), ring_chip(32, 1)};
+    uint64_t base = 64 * 1000;
+
+    kgl_model_ring_join(chip[0], chip[1]);
+    chip[0]->global.casc_pair_map[0] &= ~(UINT64_C(1) << 62);
+    chip[1]->global.casc_pair_map[0] &= ~(UINT64_C(1) << 62);
+    inject(chip[1], 31, base, 400);
+    inject(chip[0], 0, base + 5, 400);
+    inject(chip[1], 30, base + 3000, 400);
+    inject(chip[0], 0, base + 3000, 400);
+    inject(chip[0], 31, base + 6000, 400);
+    inject(chip[1], 0, base + 6000 + 64 * 256 + 7, 400);
+    ring_cycles(chip, 2, 4 * 1700);
+    ring_finish(chip);
+    CHECK_EQ(kgl_model_expect_count(chip[1], KGL_CLASS_PROMPT, 0), 1);
+    expect_coinc(chip[1], 0, 63, 0, base, 5);
+    CHECK_EQ(kgl_model_expect_count(chip[0], KGL_CLASS_PROMPT, 0), 0);
+    CHECK_EQ(kgl_model_expect_count(chip[0], KGL_CLASS_DELAYED, 0), 1);
+    expect_coinc(chip[0], 1, 31, 32, base + 6000, 7);
+    CHECK_EQ(kgl_model_expect_count(chip[1], KGL_CLASS_DELAYED, 0), 0);
+    kgl_model_free(chip[0]);
+    kgl_model_free(chip[1]);
+}
+
+/* Random ring traffic */
+
+static uint32_t ring_random_state;
+
+static uint32_t ring_random(uint32_t range)
+{
+    ring_random_state ^= ring_random_state << 13;
+    ring_random_state ^= ring_random_state >> 17;
+    ring_random_state ^= ring_random_state << 5;
+    return ring_random_state % range;
+}
+
+struct ring_single {
+    int block;
+    uint64_t time;
+    unsigned energy;
+};
+
+/* Bursts of one to three singles on random ring blocks, many of them at equal
+ * times and inside the window, with each block's singles in increasing time */
+static int ring_traffic(struct ring_single *single, int capacity, int blocks, uint64_t start,
+                        int window)
+{
+    uint64_t last[KGL_MODEL_RING_BLOCKS];
+    int used[KGL_MODEL_RING_BLOCKS] = {0};
+    uint64_t time = start;
+    int count = 0;
+
+    while (count + 3 <= capacity) {
+        int burst = 1 + (int)ring_random(3);
+        int index;
+
+        time = (time + ring_random(6 * 64)) & KGL_MODEL_TIME_MASK;
+        for (index = 0; index < burst; index++) {
+            int block = (int)ring_random((uint32_t)blocks);
+            uint64_t when = (time + (ring_random(2) ? 0 : ring_random((uint32_t)window + 1))) &
+                            KGL_MODEL_TIME_MASK;
+
+            if (used[block] && kgl_time_difference(when, last[block]) <= 0)
+                continue;
+            used[block] = 1;
+            last[block] = when;
+            single[count].block = block;
+            single[count].time = when;
+            single[count].energy = 100 + ring_random(600);
+            count++;
+        }
+    }
+    return count;
+}
+
+static int take_records(struct kgl_model *model, int delayed, struct kgl_model_coinc *record,
+                        int capacity)
+{
+    const struct kgl_model_coinc *coinc;
+    int count = 0;
+
+    while ((coinc = kgl_model_coinc_peek(model, delayed)) != NULL) {
+        if (count < capacity)
+            record[count] = *coinc;
+        count++;
+        kgl_model_expect_pop(model, delayed ? KGL_CLASS_DELAYED : KGL_CLASS_PROMPT, 0);
+    }
+    return count;
+}
+
+static int same_record(const struct kgl_model_coinc *a, const struct kgl_model_coinc *b)
+{
+    struct kgl_model_packet first;
+    struct kgl_model_packet second;
+    int beat;
+
+    kgl_model_encode_coinc(a, &first);
+    kgl_model_encode_coinc(b, &second);
+    for (beat = 0; beat < 3; beat++) {
+        if (first.beat[beat] != second.beat[beat])
+            return 0;
+    }
+    return 1;
+}
+
+#define RING_RECORDS 4096
+
+/* Each chip's records are exactly those of a chip of 2N blocks that sees the
+ * whole ring, kept to the pairs whose A it owns, in the same order */
+static void compare_with_whole(struct kgl_model *const *chip, struct kgl_model *whole, int delayed,
+                               const char *name)
+{
+    static struct kgl_model_coinc own[RING_RECORDS];
+    static struct kgl_model_coinc all[RING_RECORDS];
+    int total = take_records(whole, delayed, all, RING_RECORDS);
+    int reported = 0;
+    int c;
+
+    CHECK_EQ(total < RING_RECORDS, 1);
+    for (c = 0; c < 2; c++) {
+        int count = take_records(chip[c], delayed, own, RING_RECORDS);
+        int next = 0;
+        int index;
+        int mismatches = 0;
+
+        for (index = 0; index < total; index++) {
+            if (!kgl_model_ring_owned(chip[c], all[index].a.block))
+                continue;
+            if (next >= count || !same_record(&own[next], &all[index]))
+                mismatches++;
+            next++;
+        }
+        if (mismatches != 0 || next != count)
+            fprintf(stderr, "%s %s records of chip %d: %d of %d differ, %d expected\n", name,
+                    delayed ? "delayed" : "prompt", c, mismatches, count, next);
+        CHECK_EQ(mismatches, 0);
+        CHECK_EQ(count, next);
+        CHECK_EQ(kgl_model_global_counter(chip[c], delayed ? KGL_GLOBAL_DELAYED : KGL_GLOBAL_PROMPTS),
+                 count);
+        reported += count;
+    }
+    CHECK_EQ(reported, total);
+}
+
+static void run_ring_union(int num_blocks, int policy, int swap, int wrap, uint32_t seed,
+                           int *prompts)
+{
+    static struct ring_single single[1200];
+    struct kgl_model *chip[2] = {ring_chip(num_blocks, swap), ring_chip(num_blocks, !swap)};
+    struct kgl_model *whole = fresh(2 * num_blocks, 14, 512);
+    struct kgl_model *all[3] = {chip[0], chip[1], whole};
+    uint64_t start = wrap ? KGL_MODEL_COUNT_MASK - 900 : 0;
+    uint32_t sent[2] = {0, 0};
+    int count;
+    int next = 0;
+    int block;
+    int c;
+    char name[64];
+
+    snprintf(name, sizeof name, "ring of 2x%d, policy %d%s%s", num_blocks, policy,
+             swap ? ", swapped" : "", wrap ? ", wrap" : "");
+    ring_random_state = seed;
+    kgl_model_ring_join(chip[0], chip[1]);
+    for (c = 0; c < 3; c++) {
+        all[c]->global.window = 24;
+        all[c]->global.delay = 20;
+        all[c]->global.policy = policy;
+        all[c]->global.energy_low = 150;
+        all[c]->global.energy_high = 650;
+        all[c]->global.sync_value = start;
+    }
+
+    /* a sparse pair map, one-sided in places */
+    for (block = 0; block < 2 * num_blocks; block++) {
+        uint64_t row = ~UINT64_C(0);
+
+        if (block % 5 == 1)
+            row &= ~(UINT64_C(1) << ((block * 7 + 3) % (2 * num_blocks)));
+        if (block % 3 == 0)
+            row &= ~(UINT64_C(1) << ((block + num_blocks) % (2 * num_blocks)));
+        chip[0]->global.casc_pair_map[block] = row;
+        chip[1]->global.casc_pair_map[block] = row;
+        whole->global.pair_map[block] = (uint32_t)row;
+    }
+
+    for (c = 0; c < 3; c++)
+        kgl_model_cycle(all[c], 1);
+    CHECK_EQ(kgl_model_count(chip[0]), start);
+    CHECK_EQ(kgl_model_count(chip[1]), start);
+    CHECK_EQ(kgl_model_ring_linked(chip[0]), 1);
+
+    count = ring_traffic(single, 1200, 2 * num_blocks, 64 * ((start + 300) & KGL_MODEL_COUNT_MASK),
+                         24);
+    while (next < count) {
+        uint64_t now = kgl_model_count(whole);
+
+        while (next < count && kgl_count_difference(single[next].time >> 6, now) <= 4) {
+            int global_block = single[next].block;
+
+            ring_inject(chip, global_block, single[next].time, single[next].energy);
+            inject(whole, global_block, single[next].time, single[next].energy);
+            sent[chip[0]->global.casc_position == global_block / num_blocks ? 0 : 1]++;
+            next++;
+        }
+        ring_cycles(all, 3, 4);
+    }
+    ring_cycles(all, 3, 4 * 600);
+    CHECK_EQ(kgl_model_idle(chip[0]) && kgl_model_idle(chip[1]), 1);
+    ring_finish(chip);
+    kgl_model_finish(whole);
+
+    compare_with_whole(chip, whole, 0, name);
+    compare_with_whole(chip, whole, 1, name);
+    CHECK_EQ(kgl_model_global_counter(chip[0], KGL_GLOBAL_KILLED_MULTIPLES) +
+                 kgl_model_global_counter(chip[1], KGL_GLOBAL_KILLED_MULTIPLES),
+             kgl_model_global_counter(whole, KGL_GLOBAL_KILLED_MULTIPLES));
+    CHECK_EQ(kgl_model_global_counter(chip[0], KGL_GLOBAL_WINDOW_OVERFLOWS) +
+                 kgl_model_global_counter(chip[1], KGL_GLOBAL_WINDOW_OVERFLOWS),
+             kgl_model_global_counter(whole, KGL_GLOBAL_WINDOW_OVERFLOWS));
+    CHECK_EQ(kgl_model_global_counter(chip[0], KGL_GLOBAL_DELAY_LINE_DROPS) +
+                 kgl_model_global_counter(chip[1], KGL_GLOBAL_DELAY_LINE_DROPS),
+             kgl_model_global_counter(whole, KGL_GLOBAL_DELAY_LINE_DROPS));
+    for (c = 0; c < 2; c++) {
+        CHECK_EQ(kgl_model_casc_counter(chip[c], KGL_CASC_TX_SINGLES), sent[c]);
+        CHECK_EQ(kgl_model_casc_counter(chip[c], KGL_CASC_RX_SINGLES), sent[!c]);
+        CHECK_EQ(kgl_model_casc_counter(chip[c], KGL_CASC_TX_DROP), 0);
+        CHECK_EQ(kgl_model_casc_counter(chip[c], KGL_CASC_RX_LATE), 0);
+        CHECK_EQ(kgl_model_casc_counter(chip[c], KGL_CASC_RX_LOST), 0);
+        CHECK_EQ(kgl_model_casc_counter(chip[c], KGL_CASC_RX_ERROR), 0);
+        CHECK_EQ(kgl_model_casc_counter(chip[c], KGL_CASC_PAIR_LOST), 0);
+        CHECK_EQ(kgl_model_warnings(chip[c], KGL_WARN_LATE), 0);
+        CHECK_EQ(kgl_model_casc_status(chip[c]), KGL_CASC_STATUS_PEER_IDLE_MASK);
+    }
+    CHECK_EQ(sent[0] + sent[1], (uint32_t)count);
+    *prompts = (int)kgl_model_global_counter(whole, KGL_GLOBAL_PROMPTS);
+    kgl_model_free(chip[0]);
+    kgl_model_free(chip[1]);
+    kgl_model_free(whole);
+}
+
+static void test_ring_union(void)
+{
+    int policy;
+    int prompts;
+
+    for (policy = 0; policy < 3; policy++) {
+        run_ring_union(16, policy, 0, 0, 11u + (uint32_t)policy, &prompts);
+        CHECK_EQ(prompts > 50, 1);
+        run_ring_union(16, policy, 1, 1, 23u + (uint32_t)policy, &prompts);
+        CHECK_EQ(prompts > 50, 1);
+        run_ring_union(4, policy, 0, 1, 37u + (uint32_t)policy, &prompts);
+        CHECK_EQ(prompts > 50, 1);
+    }
+}
+
+/* Joined chips with ENABLE clear behave as two chips alone, and a chip whose
+ * peer is off takes its own stream only and shows the time-out */
+static void test_ring_disabled(void)
+{
+    static struct ring_single single[600];
+    static struct kgl_model_coinc own[RING_RECORDS];
+    static struct kgl_model_coinc alone[RING_RECORDS];
+    int enabled;
+
+    for (enabled = 0; enabled < 2; enabled++) {
+        struct kgl_model *chip[2] = {fresh(8, 14, 256), fresh(8, 14, 256)};
+        struct kgl_model *single_chip[2] = {fresh(8, 14, 256), fresh(8, 14, 256)};
+        struct kgl_model *all[4] = {chip[0], chip[1], single_chip[0], single_chip[1]};
+        int count;
+        int index;
+        int c;
+        int delayed;
+
+        ring_random_state = 99u + (uint32_t)enabled;
+        kgl_model_ring_join(chip[0], chip[1]);
+        chip[0]->global.casc_enable = enabled;
+        for (c = 0; c < 4; c++) {
+            all[c]->global.window = 24;
+            all[c]->global.delay = 20;
+            all[c]->global.policy = KGL_MODEL_HIGHEST;
+        }
+        count = ring_traffic(single, 600, 16, 64 * 300, 24);
+        for (index = 0; index < count; index++) {
+            c = single[index].block / 8;
+            inject(chip[c], single[index].block % 8, single[index].time, single[index].energy);
+            inject(single_chip[c], single[index].block % 8, single[index].time,
+                   single[index].energy);
+        }
+        ring_cycles(all, 4, 4 * 2000);
+        for (c = 0; c < 4; c++)
+            kgl_model_finish(all[c]);
+
+        for (c = 0; c < 2; c++) {
+            for (delayed = 0; delayed < 2; delayed++) {
+                int kept = take_records(chip[c], delayed, own, RING_RECORDS);
+                int expected = take_records(single_chip[c], delayed, alone, RING_RECORDS);
+                int mismatches = 0;
+
+                CHECK_EQ(kept, expected);
+                for (index = 0; index < kept && index < expected; index++)
+                    mismatches += !same_record(&own[index], &alone[index]);
+                CHECK_EQ(mismatches, 0);
+            }
+            for (index = 0; index < KGL_GLOBAL_COUNTERS; index++)
+                CHECK_EQ(kgl_model_global_counter(chip[c], index),
+                         kgl_model_global_counter(single_chip[c], index));
+            CHECK_EQ(kgl_model_casc_counter(chip[c], KGL_CASC_RX_SINGLES), 0);
+        }
+        CHECK_EQ(kgl_model_global_counter(chip[0], KGL_GLOBAL_PROMPTS) > 10, 1);
+        CHECK_EQ(kgl_model_ring_linked(chip[0]), 0);
+        CHECK_EQ(kgl_model_casc_counter(chip[0], KGL_CASC_TX_SINGLES),
+                 enabled ? kgl_model_counter(chip[0], 0, KGL_COUNT_ACCEPTED) +
+                               kgl_model_counter(chip[0], 1, KGL_COUNT_ACCEPTED) +
+                               kgl_model_counter(chip[0], 2, KGL_COUNT_ACCEPTED) +
+                               kgl_model_counter(chip[0], 3, KGL_COUNT_ACCEPTED) +
+                               kgl_model_counter(chip[0], 4, KGL_COUNT_ACCEPTED) +
+                               kgl_model_counter(chip[0], 5, KGL_COUNT_ACCEPTED) +
+                               kgl_model_counter(chip[0], 6, KGL_COUNT_ACCEPTED) +
+                               kgl_model_counter(chip[0], 7, KGL_COUNT_ACCEPTED)
+                         : 0);
+        CHECK_EQ(kgl_model_casc_counter(chip[1], KGL_CASC_TX_SINGLES), 0);
+        CHECK_EQ(kgl_model_casc_status(chip[0]), enabled ? KGL_CASC_STATUS_TIMEOUT_MASK : 0);
+        CHECK_EQ(kgl_model_casc_status(chip[1]), 0);
+        for (c = 0; c < 4; c++)
+            kgl_model_free(all[c]);
+    }
+}
+
+/* Equal positions or different settings split the chips, and each then drops
+ * the other's singles as lost */
+static void test_ring_split(void)
+{
+    struct kgl_model *chip[2] = {ring_chip(4, 0), ring_chip(4, 0)};
+
+    kgl_model_ring_join(chip[0], chip[1]);
+    CHECK_EQ(kgl_model_casc_status(chip[0]),
+             KGL_CASC_STATUS_SPLIT_MASK | KGL_CASC_STATUS_PEER_IDLE_MASK | KGL_CASC_STATUS_TIMEOUT_MASK);
+    inject(chip[0], 1, 64 * 1000, 300);
+    inject(chip[1], 2, 64 * 1000 + 4, 300);
+    inject(chip[1], 3, 64 * 1000 + 8, 300);
+    ring_cycles(chip, 2, 4 * 1400);
+    ring_finish(chip);
+    CHECK_EQ(kgl_model_expect_count(chip[0], KGL_CLASS_PROMPT, 0), 0);
+    CHECK_EQ(kgl_model_expect_count(chip[1], KGL_CLASS_PROMPT, 0), 1);
+    expect_coinc(chip[1], 0, 2, 3, 64 * 1000 + 4, 4);
+    CHECK_EQ(kgl_model_casc_counter(chip[0], KGL_CASC_RX_LOST), 2);
+    CHECK_EQ(kgl_model_casc_counter(chip[1], KGL_CASC_RX_LOST), 1);
+    CHECK_EQ(kgl_model_casc_counter(chip[0], KGL_CASC_RX_SINGLES), 0);
+
+    chip[1]->global.casc_position = 1;
+    CHECK_EQ(kgl_model_ring_linked(chip[0]), 1);
+    chip[1]->global.casc_slack = 65;
+    CHECK_EQ(kgl_model_ring_linked(chip[0]), 0);
+    CHECK_EQ(kgl_model_casc_status(chip[1]) & KGL_CASC_STATUS_SPLIT_MASK,
+             KGL_CASC_STATUS_SPLIT_MASK);
+    chip[1]->global.casc_slack = 64;
+    chip[1]->global.casc_pair_map[7] &= ~UINT64_C(1);
+    CHECK_EQ(kgl_model_ring_linked(chip[0]), 0);
+    chip[0]->global.casc_pair_map[7] &= ~UINT64_C(1);
+    CHECK_EQ(kgl_model_ring_linked(chip[0]), 1);
+    kgl_model_free(chip[0]);
+    kgl_model_free(chip[1]);
+}
+
+/* Digest and check code against the CRC-16 of the XMODEM family, initial value 0xFFFF */
+static void test_ring_crc(void)
+{
+    struct kgl_model *model = fresh(16, 14, 128);
+    uint16_t crc = 0xFFFFu;
+
+    crc = kgl_model_casc_crc_word(crc, 0x31323334u);
+    crc = kgl_model_casc_crc_word(crc, 0x35363738u);
+    CHECK_EQ(crc, 0xA12B);
+    CHECK_EQ(kgl_model_casc_digest(model), 0xEC32);
+    CHECK_EQ(kgl_model_casc_check_code(UINT64_C(0x12123496ACC7CB95), UINT64_C(0x0123456789AB)),
+             0xE553);
+    kgl_model_free(model);
+    model = fresh(4, 14, 128);
+    CHECK_EQ(kgl_model_casc_digest(model), 0x2A3B);
+    kgl_model_free(model);
+}
+
+static void test_ring_registers(void)
+{
+    int id0 = kgl_dpi_new(16, 14, 128);
+    int id1 = kgl_dpi_new(16, 14, 128);
+    int data = 0;
+    int address;
+
+    CHECK_EQ(kgl_dpi_apb_read(id0, KGL_REG_CASC_CTRL, &data), 0);
+    CHECK_EQ(data, 0);
+    CHECK_EQ(kgl_dpi_apb_read(id0, KGL_REG_CASC_SLACK, &data), 0);
+    CHECK_EQ(data, 64);
+    CHECK_EQ(kgl_dpi_apb_read(id0, KGL_REG_CASC_STATUS, &data), 0);
+    CHECK_EQ(data, 0);
+    CHECK_EQ(kgl_dpi_apb_read(id0, KGL_REG_CASC_PAIR_MAP_HI(31), &data), 0);
+    CHECK_EQ(data, -1);
+    CHECK_EQ(kgl_dpi_apb_read(id0, KGL_REG_CASC_PAIR_MAP_LO(32), &data), 1);
+    CHECK_EQ(kgl_dpi_apb_read(id0, 0x20C, &data), 1);
+    CHECK_EQ(kgl_dpi_apb_read(id0, 0x22C, &data), 1);
+    for (address = KGL_REG_CASC_TX_SINGLES; address <= (int)KGL_REG_CASC_PAIR_LOST; address += 4) {
+        CHECK_EQ(kgl_dpi_apb_read(id0, address, &data), 0);
+        CHECK_EQ(data, 0);
+        CHECK_EQ(kgl_dpi_apb_write(id0, address, 0, 0xF), 1);
+    }
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_STATUS, 0, 0xF), 1);
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_PAIR_MAP_HI(32), 0, 0xF), 1);
+
+    /* a slack field outside 48 to 255 is refused, and bits above the field are ignored */
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_SLACK, 47, 0xF), 1);
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_SLACK, 256, 0xF), 1);
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_SLACK, 0x130, 0xF), 0);
+    kgl_dpi_cycle(id0, 0);
+    CHECK_EQ(kgl_dpi_apb_read(id0, KGL_REG_CASC_SLACK, &data), 0);
+    CHECK_EQ(data, 48);
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_SLACK, 49, 0xF), 0);
+    kgl_dpi_cycle(id0, 0);
+    CHECK_EQ(kgl_dpi_apb_read(id0, KGL_REG_CASC_SLACK, &data), 0);
+    CHECK_EQ(data, 49);
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_SLACK, 255, 0xF), 0);
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_PAIR_MAP_HI(5), 0x7FFFFFFF, 0xF), 0);
+    kgl_dpi_cycle(id0, 0);
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_PAIR_MAP_LO(5), (int)0xFFFFFFFEu, 0xF), 0);
+    kgl_dpi_cycle(id0, 0);
+    CHECK_EQ(kgl_dpi_apb_read(id0, KGL_REG_CASC_PAIR_MAP_HI(5), &data), 0);
+    CHECK_EQ(data, 0x7FFFFFFF);
+    CHECK_EQ(kgl_dpi_casc_digest(id0) != kgl_dpi_casc_digest(id1), 1);
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_SLACK, 64, 0xF), 0);
+    kgl_dpi_cycle(id0, 0);
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_PAIR_MAP_LO(5), -1, 0xF), 0);
+    kgl_dpi_cycle(id0, 0);
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_PAIR_MAP_HI(5), -1, 0xF), 0);
+    kgl_dpi_cycle(id0, 0);
+    CHECK_EQ(kgl_dpi_casc_digest(id0), 0xEC32);
+
+    /* joined chips with ENABLE set on both see each other idle */
+    CHECK_EQ(kgl_dpi_ring_join(id0, id0), 1);
+    CHECK_EQ(kgl_dpi_ring_join(id0, 7), 1);
+    CHECK_EQ(kgl_dpi_ring_join(id0, id1), 0);
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_CTRL, (int)KGL_CASC_CTRL_ENABLE_MASK, 0xF), 0);
+    CHECK_EQ(kgl_dpi_apb_write(id1, KGL_REG_CASC_CTRL, 0x7, 0xF), 0);
+    kgl_dpi_cycle(id0, 0);
+    kgl_dpi_cycle(id1, 0);
+    CHECK_EQ(kgl_dpi_apb_read(id1, KGL_REG_CASC_CTRL, &data), 0);
+    CHECK_EQ(data, 3);
+    CHECK_EQ(kgl_dpi_ring_linked(id0), 1);
+    CHECK_EQ(kgl_dpi_ring_owned(id1, 16), 1);
+    CHECK_EQ(kgl_dpi_ring_owned(id1, 15), 0);
+    CHECK_EQ(kgl_dpi_ring_owned(id0, 15), 1);
+    CHECK_EQ(kgl_dpi_apb_read(id0, KGL_REG_CASC_STATUS, &data), 0);
+    CHECK_EQ(data, (int)KGL_CASC_STATUS_PEER_IDLE_MASK);
+    CHECK_EQ(kgl_dpi_casc_status(id1), (int)KGL_CASC_STATUS_PEER_IDLE_MASK);
+    CHECK_EQ(kgl_dpi_casc_counter(id0, KGL_REG_CASC_TX_SINGLES), 0);
+    CHECK_EQ(kgl_dpi_casc_check_code(0x12123496ACC7CB95LL, 0x0123456789ABLL), 0xE553);
+
+    /* run-static while running */
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CTRL, 1, 0xF), 0);
+    kgl_dpi_cycle(id0, 0);
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_CTRL, 0, 0xF), 1);
+    CHECK_EQ(kgl_dpi_apb_write(id0, KGL_REG_CASC_PAIR_MAP_LO(0), 0, 0xF), 1);
+    CHECK_EQ(kgl_dpi_casc_status(id1), 0);
+    CHECK_EQ(kgl_dpi_ring_leave(id1), 0);
+    CHECK_EQ(kgl_dpi_ring_leave(id0), 1);
+    CHECK_EQ(kgl_dpi_ring_linked(id0), 0);
+    kgl_dpi_free(id0);
+    kgl_dpi_free(id1);
+}
+
 int main(void)
 {
     int relock;
@@ -1824,6 +2593,16 @@ int main(void)
     test_rules_over_dpi();
     test_checker();
     test_registers();
+    test_ring_equal_times();
+    test_ring_wrap();
+    test_ring_policies();
+    test_ring_owner();
+    test_ring_large();
+    test_ring_union();
+    test_ring_disabled();
+    test_ring_split();
+    test_ring_crc();
+    test_ring_registers();
 
     printf("model self-test: %d checks, %d failed\n", checks, failures);
     return failures == 0 ? 0 : 1;

@@ -5,7 +5,7 @@ MODEL_BUILD_DIR := $(or $(BUILD),build)/cmodel
 MODEL_CFLAGS := -O2 -std=c99 -Wall -Wextra -Werror
 MODEL_INCLUDES := -I$(MODEL_SOURCE_DIR) -Isw/include
 MODEL_HEADERS := $(MODEL_SOURCE_DIR)/kgl_model.h sw/include/kgl_regs.h
-MODEL_UNITS := lane build back packets dpi
+MODEL_UNITS := lane build back packets ring dpi
 MODEL_OBJECTS := $(patsubst %,$(MODEL_BUILD_DIR)/kgl_model_%.o,$(MODEL_UNITS))
 MODEL_LIBRARY := $(MODEL_BUILD_DIR)/libkgl_model.a
 MODEL_SELFTEST := $(MODEL_BUILD_DIR)/kgl_model_selftest

@@ -6,13 +6,28 @@ module tb_kgl_top #(
 );
   import kgl_top_tb_pkg::*;
 
-  bit test_started = 1'b0;
+  bit          test_started = 1'b0;
+  logic [63:0] casc_tdata;
+  logic        casc_tvalid;
+  logic        casc_tlast;
+  logic        casc_tready;
 
+  // A chip alone: nothing arrives on the cascade port and its output is always taken
   kgl_top_bench #(
       .NUM_BLOCKS  (NUM_BLOCKS),
       .SAMPLE_WIDTH(SAMPLE_WIDTH),
       .MERGE_DEPTH (MERGE_DEPTH)
-  ) u_bench ();
+  ) u_bench (
+      .ring_clk     (1'b0),
+      .m_casc_tdata (casc_tdata),
+      .m_casc_tvalid(casc_tvalid),
+      .m_casc_tlast (casc_tlast),
+      .m_casc_tready(1'b1),
+      .s_casc_tdata ('0),
+      .s_casc_tvalid(1'b0),
+      .s_casc_tlast (1'b0),
+      .s_casc_tready(casc_tready)
+  );
 
   // Output stream of two runs, for the tests that compare them
   kgl_top_stream_log #(

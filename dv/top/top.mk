@@ -6,7 +6,7 @@ TOP_TB_LIBRARY := $(TOP_TB_C_BUILD)/libkgl_top_tb.a
 TOP_TB_C_FLAGS := -O2 -std=c99 -Wall -Wextra -Werror -ffp-contract=off -fPIC \
   -Idv/model -Isw/include
 TOP_TB_C_HEADERS := dv/model/kgl_model.h dv/model/kgl_wavegen.h sw/include/kgl_regs.h
-TOP_TB_MODEL_UNITS := $(or $(MODEL_UNITS),lane build back packets dpi)
+TOP_TB_MODEL_UNITS := $(or $(MODEL_UNITS),lane build back packets ring dpi)
 TOP_TB_C_SOURCES := \
   $(patsubst %,dv/model/kgl_model_%.c,$(TOP_TB_MODEL_UNITS)) \
   dv/model/kgl_wavegen.c \

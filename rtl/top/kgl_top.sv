@@ -33,8 +33,20 @@ module kgl_top
     output logic [63:0] m_axis_tdata,
     output logic m_axis_tvalid,
     output logic m_axis_tlast,
-    input logic m_axis_tready
+    input logic m_axis_tready,
+
+    // Cascade link to the other chip
+    output logic [63:0] m_casc_tdata,
+    output logic m_casc_tvalid,
+    output logic m_casc_tlast,
+    input logic m_casc_tready,
+    input logic [63:0] s_casc_tdata,
+    input logic s_casc_tvalid,
+    input logic s_casc_tlast,
+    output logic s_casc_tready
 );
+
+  localparam int unsigned RING_BLOCKS = 2 * NUM_BLOCKS;
 
   // Reset release
   logic rst_sync_n;
@@ -97,17 +109,30 @@ module kgl_top
   kgl_single_event_t admit_ctrl_event;
   logic admit_ctrl_idle;
   kgl_count_t ctrl_merge_horizon;
-  logic merge_coinc_single_valid;
-  kgl_single_t merge_coinc_single;
-  logic coinc_merge_single_ready;
-  kgl_time_t merge_coinc_progress;
+  logic merge_casc_single_valid;
+  kgl_single_t merge_casc_single;
+  logic casc_merge_single_ready;
+  kgl_time_t merge_casc_progress;
   logic merge_egress_single_valid;
   kgl_single_t merge_egress_single;
   logic merge_ctrl_idle;
 
+  // Cascade
+  kgl_casc_cfg_t ctrl_casc_cfg;
+  logic ctrl_casc_idle;
+  logic ctrl_casc_restart;
+  logic casc_coinc_single_valid;
+  kgl_ring_single_t casc_coinc_single;
+  logic coinc_casc_single_ready;
+  kgl_time_t casc_coinc_progress;
+  kgl_gap_t [CASC_GAPS-1:0] casc_coinc_gap;
+  kgl_casc_events_t casc_ctrl_events;
+  kgl_casc_status_t casc_ctrl_status;
+  logic casc_ctrl_idle;
+
   // Coincidences
   kgl_coinc_cfg_t ctrl_coinc_cfg;
-  logic [NUM_BLOCKS-1:0][NUM_BLOCKS-1:0] ctrl_coinc_pair_map;
+  logic [RING_BLOCKS-1:0][RING_BLOCKS-1:0] ctrl_coinc_pair_map;
   logic coinc_egress_prompt_valid;
   kgl_coinc_t coinc_egress_prompt;
   logic egress_coinc_prompt_ready;
@@ -136,6 +161,8 @@ module kgl_top
   logic ctrl_port_pready;
   logic ctrl_port_pslverr;
   logic egress_port_tvalid;
+  logic casc_port_tvalid;
+  logic casc_port_tready;
 
   // pprot carries nothing for this slave
   logic [2:0] apb_pprot_unused;
@@ -150,6 +177,8 @@ module kgl_top
   assign apb_pready = ctrl_port_pready && rst_port_n;
   assign apb_pslverr = ctrl_port_pslverr && rst_port_n;
   assign m_axis_tvalid = egress_port_tvalid && rst_port_n;
+  assign m_casc_tvalid = casc_port_tvalid && rst_port_n;
+  assign s_casc_tready = casc_port_tready && rst_port_n;
 
   kgl_reset_sync u_reset_sync (
       .clk       (clk),
@@ -160,7 +189,7 @@ module kgl_top
   // The port gates take their own synchronizer, so the output paths do not
   // wait for the insertion delay of the chip-wide reset tree. If the two copies
   // resolve a release one cycle apart, nothing changes at the ports, because
-  // none of the three handshakes can rise in the first cycle after reset.
+  // none of the five handshakes can rise in the first cycle after reset.
   kgl_reset_sync u_port_reset_sync (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -258,13 +287,45 @@ module kgl_top
       .admit_merge_pending      (admit_merge_pending),
       .merge_admit_pop_valid    (merge_admit_pop_valid),
       .merge_admit_pop_block    (merge_admit_pop_block),
-      .merge_coinc_single_valid (merge_coinc_single_valid),
-      .merge_coinc_single       (merge_coinc_single),
-      .coinc_merge_single_ready (coinc_merge_single_ready),
-      .merge_coinc_progress     (merge_coinc_progress),
+      .merge_coinc_single_valid (merge_casc_single_valid),
+      .merge_coinc_single       (merge_casc_single),
+      .coinc_merge_single_ready (casc_merge_single_ready),
+      .merge_coinc_progress     (merge_casc_progress),
       .merge_egress_single_valid(merge_egress_single_valid),
       .merge_egress_single      (merge_egress_single),
       .merge_ctrl_idle          (merge_ctrl_idle)
+  );
+
+  kgl_cascade #(
+      .NUM_BLOCKS(NUM_BLOCKS)
+  ) u_cascade (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .ctrl_casc_cfg          (ctrl_casc_cfg),
+      .ctrl_coinc_cfg         (ctrl_coinc_cfg),
+      .ctrl_casc_time_count   (ctrl_lane_time_count),
+      .ctrl_casc_idle         (ctrl_casc_idle),
+      .ctrl_casc_restart      (ctrl_casc_restart),
+      .merge_casc_single_valid(merge_casc_single_valid),
+      .merge_casc_single      (merge_casc_single),
+      .casc_merge_single_ready(casc_merge_single_ready),
+      .merge_casc_progress    (merge_casc_progress),
+      .casc_coinc_single_valid(casc_coinc_single_valid),
+      .casc_coinc_single      (casc_coinc_single),
+      .coinc_casc_single_ready(coinc_casc_single_ready),
+      .casc_coinc_progress    (casc_coinc_progress),
+      .casc_coinc_gap         (casc_coinc_gap),
+      .m_casc_tdata           (m_casc_tdata),
+      .m_casc_tvalid          (casc_port_tvalid),
+      .m_casc_tlast           (m_casc_tlast),
+      .m_casc_tready          (m_casc_tready),
+      .s_casc_tdata           (s_casc_tdata),
+      .s_casc_tvalid          (s_casc_tvalid),
+      .s_casc_tlast           (s_casc_tlast),
+      .s_casc_tready          (casc_port_tready),
+      .casc_ctrl_events       (casc_ctrl_events),
+      .casc_ctrl_status       (casc_ctrl_status),
+      .casc_ctrl_idle         (casc_ctrl_idle)
   );
 
   kgl_coinc #(
@@ -274,10 +335,11 @@ module kgl_top
       .rst_n                     (rst_sync_n),
       .ctrl_coinc_cfg            (ctrl_coinc_cfg),
       .ctrl_coinc_pair_map       (ctrl_coinc_pair_map),
-      .merge_coinc_single_valid  (merge_coinc_single_valid),
-      .merge_coinc_single        (merge_coinc_single),
-      .coinc_merge_single_ready  (coinc_merge_single_ready),
-      .merge_coinc_progress      (merge_coinc_progress),
+      .casc_coinc_single_valid   (casc_coinc_single_valid),
+      .casc_coinc_single         (casc_coinc_single),
+      .coinc_casc_single_ready   (coinc_casc_single_ready),
+      .casc_coinc_progress       (casc_coinc_progress),
+      .casc_coinc_gap            (casc_coinc_gap),
       .coinc_egress_prompt_valid (coinc_egress_prompt_valid),
       .coinc_egress_prompt       (coinc_egress_prompt),
       .egress_coinc_prompt_ready (egress_coinc_prompt_ready),
@@ -380,6 +442,12 @@ module kgl_top
       .ctrl_coinc_pair_map           (ctrl_coinc_pair_map),
       .coinc_ctrl_events             (coinc_ctrl_events),
       .coinc_ctrl_idle               (coinc_ctrl_idle),
+      .ctrl_casc_cfg                 (ctrl_casc_cfg),
+      .ctrl_casc_idle                (ctrl_casc_idle),
+      .ctrl_casc_restart             (ctrl_casc_restart),
+      .casc_ctrl_events              (casc_ctrl_events),
+      .casc_ctrl_status              (casc_ctrl_status),
+      .casc_ctrl_idle                (casc_ctrl_idle),
       .ctrl_egress_quantum           (ctrl_egress_quantum),
       .ctrl_egress_high_water        (ctrl_egress_high_water),
       .ctrl_egress_share_cfg         (ctrl_egress_share_cfg),

@@ -4,7 +4,21 @@ module kgl_top_bench
 #(
     parameter int unsigned NUM_BLOCKS   = 16,
     parameter int unsigned SAMPLE_WIDTH = 14,
-    parameter int unsigned MERGE_DEPTH  = 128
+    parameter int unsigned MERGE_DEPTH  = 128,
+    parameter bit          RING         = 1'b0
+) (
+    // Clock of the two-chip bench, unused in single-chip use
+    input logic ring_clk,
+
+    // Cascade link
+    output logic [63:0] m_casc_tdata,
+    output logic        m_casc_tvalid,
+    output logic        m_casc_tlast,
+    input  logic        m_casc_tready,
+    input  logic [63:0] s_casc_tdata,
+    input  logic        s_casc_tvalid,
+    input  logic        s_casc_tlast,
+    output logic        s_casc_tready
 );
 
   localparam int INSTANT_CYCLES = 4;
@@ -23,6 +37,8 @@ module kgl_top_bench
   localparam longint unsigned DEFAULT_CYCLE_LIMIT = 4_000_000;
   localparam longint unsigned HASH_PRIME = 64'h0000_0100_0000_01B3;
   localparam int OUTCOME_COUNTERS = 9;
+  localparam int CASC_CTRL_ADDRESS = 'h200;
+  localparam int CASC_DISABLE_CYCLES = 4;
 
   typedef enum int {
     LANE_QUIET,
@@ -45,7 +61,8 @@ module kgl_top_bench
   } apb_request_t;
 
   // DUT ports
-  logic                               clk = 1'b0;
+  logic                               clk;
+  logic                               own_clk = 1'b0;
   logic                               rst_n = 1'b1;
   logic [NUM_BLOCKS*SAMPLE_WIDTH-1:0] lane_sample = '0;
   logic [           2*NUM_BLOCKS-1:0] lane_tag = '0;
@@ -66,7 +83,13 @@ module kgl_top_bench
   logic                               m_axis_tlast;
   logic                               m_axis_tready = 1'b0;
 
-  always #1 clk = ~clk;
+  // The two-chip bench drives one clock into both chips
+  if (RING) begin : g_ring_clock
+    assign clk = ring_clk;
+  end else begin : g_own_clock
+    always #1 own_clk = ~own_clk;
+    assign clk = own_clk;
+  end
 
   // Reset is asserted by an edge before the first clock, as at power-up
   initial begin
@@ -97,7 +120,15 @@ module kgl_top_bench
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tlast (m_axis_tlast),
-      .m_axis_tready(m_axis_tready)
+      .m_axis_tready(m_axis_tready),
+      .m_casc_tdata (m_casc_tdata),
+      .m_casc_tvalid(m_casc_tvalid),
+      .m_casc_tlast (m_casc_tlast),
+      .m_casc_tready(m_casc_tready),
+      .s_casc_tdata (s_casc_tdata),
+      .s_casc_tvalid(s_casc_tvalid),
+      .s_casc_tlast (s_casc_tlast),
+      .s_casc_tready(s_casc_tready)
   );
 
   // Bench state
@@ -134,6 +165,17 @@ module kgl_top_bench
   bit              check_status_reads = 1'b1;
   int              snapshot_skip_base                          [  NUM_BLOCKS];
   int              singles_skip_base                           [  NUM_BLOCKS];
+  string           label = "";
+
+  // Lanes shown later than the traffic source, in cycles (a multiple of 4)
+  int              lane_delay                                  [  NUM_BLOCKS] = '{default: 0};
+  int              delayed_lane                                [  NUM_BLOCKS] [$];
+
+  // Cascade port
+  bit              casc_enable = 1'b0;
+  int              casc_disabled_cycles = CASC_DISABLE_CYCLES;
+  bit              casc_sending = 1'b0;
+  longint unsigned casc_beats_sent = 0;
 
   // APB driver state
   apb_request_t    apb_queue                                   [           $];
@@ -174,7 +216,7 @@ module kgl_top_bench
   function automatic void error(input string text);
     errors++;
     if (messages < MESSAGE_LIMIT) begin
-      $display("error: cycle %0d: %s", live_cycles, text);
+      $display("error: %scycle %0d: %s", label, live_cycles, text);
     end else if (messages == MESSAGE_LIMIT) begin
       $display("error: further messages suppressed");
     end
@@ -186,7 +228,7 @@ module kgl_top_bench
     stream_errors++;
     errors++;
     if (stream_errors <= stream_message_limit) begin
-      $display("error: cycle %0d: %s", live_cycles, text);
+      $display("error: %scycle %0d: %s", label, live_cycles, text);
     end
   endfunction
 
@@ -341,10 +383,23 @@ module kgl_top_bench
 
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       int source;
+      int delayed_word;
+      bit delayed;
       source = quiet_generator;
+      delayed = 1'b0;
+      delayed_word = 0;
+      if (traffic_generator >= 0 && lane_delay[b] > 0) begin
+        delayed_lane[b].push_back((kgl_wg_lane_valid(traffic_generator, b) << 18) |
+                                  (kgl_wg_lane_tag(traffic_generator, b) << 16) |
+                                  kgl_wg_lane_sample(traffic_generator, b));
+        if (delayed_lane[b].size() > lane_delay[b]) begin
+          delayed_word = delayed_lane[b].pop_front();
+          delayed = 1'b1;
+        end
+      end
       if (traffic_generator >= 0) begin
         longint lane_index;
-        lane_index = traffic_index - longint'(skew[b]);
+        lane_index = traffic_index - longint'(skew[b]) - longint'(lane_delay[b]);
         if (lane_state[b] == LANE_WAIT && lane_index == 0) begin
           lane_state[b] = LANE_TRAFFIC;
         end
@@ -359,6 +414,11 @@ module kgl_top_bench
       valids[b] = 1'(kgl_wg_lane_valid(source, b));
       tags[2*b+:2] = 2'(kgl_wg_lane_tag(source, b));
       samples[b*SAMPLE_WIDTH+:SAMPLE_WIDTH] = SAMPLE_WIDTH'(kgl_wg_lane_sample(source, b));
+      if (source == traffic_generator && delayed) begin
+        valids[b] = delayed_word[18];
+        tags[2*b+:2] = delayed_word[17:16];
+        samples[b*SAMPLE_WIDTH+:SAMPLE_WIDTH] = SAMPLE_WIDTH'(delayed_word[15:0]);
+      end
       if (forced_cycles > 0) begin
         valids[b] = forced_valid;
         tags[2*b+:2] = 2'(forced_tag);
@@ -398,6 +458,11 @@ module kgl_top_bench
     result_model_error[slot] = model_error;
     result_model_data[slot] = model_data;
     result_cycle[slot] = cycle;
+    if (apb_current.kind == ACCESS_WRITE && apb_current.address == CASC_CTRL_ADDRESS &&
+        !apb_pslverr) begin
+      casc_enable = apb_current.data[0];
+      casc_disabled_cycles = 0;
+    end
 
     expected_cycles = apb_spanned_reset ? ACCESS_CYCLES + 1 : ACCESS_CYCLES;
     if (apb_current.address == kgl_seq_global_address("table_data")) begin
@@ -466,6 +531,10 @@ module kgl_top_bench
       if (m_axis_tvalid) begin
         error("tvalid high before the end of reset");
       end
+      if (m_casc_tvalid || s_casc_tready) begin
+        error($sformatf("m_casc_tvalid %0b and s_casc_tready %0b before the end of reset",
+                        m_casc_tvalid, s_casc_tready));
+      end
       if (apb_psel) begin
         apb_spanned_reset = 1'b1;
       end
@@ -498,6 +567,7 @@ module kgl_top_bench
         end
       end
       kgl_dpi_cycle(model, int'(sync));
+      casc_cycle();
       if (kgl_dpi_check_errors(model) != model_errors_seen) begin
         model_mismatch();
       end
@@ -528,6 +598,24 @@ module kgl_top_bench
     end
   end
 
+  // The send side finishes a packet it has started, and a beat decided in
+  // the cycle of the write may still come, so the check waits a few cycles.
+  function automatic void casc_cycle();
+    if (!casc_enable && casc_disabled_cycles < CASC_DISABLE_CYCLES) begin
+      casc_disabled_cycles++;
+    end
+    if (m_casc_tvalid && !casc_enable && casc_disabled_cycles == CASC_DISABLE_CYCLES &&
+        !casc_sending) begin
+      error("m_casc_tvalid high with the cascade disabled");
+    end
+    if (m_casc_tvalid) begin
+      casc_sending = !(m_casc_tready && m_casc_tlast);
+    end
+    if (m_casc_tvalid && m_casc_tready) begin
+      casc_beats_sent++;
+    end
+  endfunction
+
   // Stream rules
   property stream_held;
     @(posedge clk) disable iff (!rst_n)
@@ -541,6 +629,19 @@ module kgl_top_bench
 
   assert property (stream_held)
   else error("tvalid, tdata or tlast changed while tready was low");
+
+  property casc_held;
+    @(posedge clk) disable iff (!rst_n)
+    m_casc_tvalid && !m_casc_tready |=>
+      m_casc_tvalid && $stable(
+        m_casc_tdata
+    ) && $stable(
+        m_casc_tlast
+    );
+  endproperty
+
+  assert property (casc_held)
+  else error("m_casc_tvalid, tdata or tlast changed while tready was low");
 
   // Every transfer of the driver starts with a setup phase
   property apb_setup_first;
@@ -564,7 +665,8 @@ module kgl_top_bench
       $fatal(1);
     end
     void'($value$plusargs("stream_messages=%d", stream_message_limit));
-    kgl_dpi_keep_hits(model, 1);
+    // The block builder checker follows one model, so only the single-chip bench keeps hits
+    kgl_dpi_keep_hits(model, RING ? 0 : 1);
 
     void'(kgl_wg_set_preset("poisson_8m"));
     void'(kgl_wg_set_option("rate=0"));
@@ -590,6 +692,7 @@ module kgl_top_bench
       lane_state[b] = LANE_QUIET;
       injected[b] = 0;
       last_t0[b] = -1.0e9;
+      delayed_lane[b].delete();
     end
     clear_stream();
   endtask
@@ -632,6 +735,7 @@ module kgl_top_bench
     end
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       lane_state[b] = LANE_QUIET;
+      delayed_lane[b].delete();
     end
   endtask
 
@@ -649,6 +753,9 @@ module kgl_top_bench
     end
     kgl_dpi_reset(model);
     clear_stream();
+    casc_enable = 1'b0;
+    casc_disabled_cycles = CASC_DISABLE_CYCLES;
+    casc_sending = 1'b0;
     model_errors_seen = kgl_dpi_check_errors(model);
     for (int b = 0; b < NUM_BLOCKS; b++) begin
       injected[b] = 0;
@@ -859,6 +966,7 @@ module kgl_top_bench
       pending_t0[b].delete();
       last_t0[b] = -1.0e9;
       lane_state[b] = LANE_WAIT;
+      delayed_lane[b].delete();
     end
   endtask
 

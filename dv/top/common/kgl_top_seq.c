@@ -412,6 +412,15 @@ static void seq_reset_values(void)
         read_expect(KGL_REG_PAIR_MAP(b), KGL_PAIR_MAP_RESET);
     for (offset = KGL_REG_PROMPTS; offset <= KGL_REG_SYNCS_IGNORED; offset += 4u)
         read_expect(offset, 0);
+    read_expect(KGL_REG_CASC_CTRL, KGL_CASC_CTRL_RESET);
+    read_expect(KGL_REG_CASC_SLACK, KGL_CASC_SLACK_RESET);
+    read_expect(KGL_REG_CASC_STATUS, KGL_CASC_STATUS_RESET);
+    for (offset = KGL_REG_CASC_TX_SINGLES; offset <= KGL_REG_CASC_PAIR_LOST; offset += 4u)
+        read_expect(offset, 0);
+    for (b = 0; b < 2u * (uint32_t)k->blocks; b++) {
+        read_expect(KGL_REG_CASC_PAIR_MAP_LO(b), KGL_CASC_PAIR_MAP_RESET);
+        read_expect(KGL_REG_CASC_PAIR_MAP_HI(b), KGL_CASC_PAIR_MAP_RESET);
+    }
 
     for (b = 0; b < (uint32_t)k->blocks; b++) {
         read_expect(kgl_block_reg(b, KGL_BLK_CTRL), KGL_BLK_CTRL_RESET);
@@ -445,13 +454,17 @@ static void seq_errors(void)
     const struct knobs *k = knobs();
     uint32_t missing = (uint32_t)k->blocks;
     static const uint32_t global_holes[] = {0x02Cu, 0x048u, 0x04Cu, 0x068u, 0x07Cu,
-                                            0x118u, 0x200u, 0x0FFCu};
+                                            0x118u, 0x20Cu, 0x22Cu, 0x300u, 0x0FFCu};
     static const uint32_t block_holes[] = {0x74u, 0x78u, 0x7Cu, 0xC0u, 0xFCu};
     static const uint32_t read_only[] = {KGL_REG_ID, KGL_REG_BUILD, KGL_REG_STATUS,
                                          KGL_REG_TIME_LO, KGL_REG_TIME_HI, KGL_REG_FRAME_NUMBER,
                                          KGL_REG_PROMPTS, KGL_REG_DELAYED,
                                          KGL_REG_KILLED_MULTIPLES, KGL_REG_WINDOW_OVERFLOWS,
-                                         KGL_REG_DELAY_LINE_DROPS, KGL_REG_SYNCS_IGNORED};
+                                         KGL_REG_DELAY_LINE_DROPS, KGL_REG_SYNCS_IGNORED,
+                                         KGL_REG_CASC_STATUS, KGL_REG_CASC_TX_SINGLES,
+                                         KGL_REG_CASC_TX_DROP, KGL_REG_CASC_RX_SINGLES,
+                                         KGL_REG_CASC_RX_LATE, KGL_REG_CASC_RX_LOST,
+                                         KGL_REG_CASC_RX_ERROR, KGL_REG_CASC_PAIR_LOST};
     static const int bad_strobes[] = {0x0, 0x1, 0x7, 0xE};
     size_t i;
     uint32_t offset;
@@ -474,8 +487,14 @@ static void seq_errors(void)
         read_refused(kgl_block_reg(KGL_MAX_BLOCKS - 1u, KGL_BLK_CTRL));
         read_refused(KGL_REG_PAIR_MAP(missing));
         write_refused(KGL_REG_PAIR_MAP(missing), 0u, STROBE_ALL);
+        read_refused(KGL_REG_CASC_PAIR_MAP_LO(2u * missing));
+        write_refused(KGL_REG_CASC_PAIR_MAP_HI(2u * missing), 0u, STROBE_ALL);
     }
     read_refused(kgl_block_reg(KGL_MAX_BLOCKS, KGL_BLK_CTRL));
+
+    /* cascade slack outside its range */
+    write_refused(KGL_REG_CASC_SLACK, KGL_CASC_SLACK_MIN - 1u, STROBE_ALL);
+    write_refused(KGL_REG_CASC_SLACK, KGL_CASC_SLACK_MAX + 1u, STROBE_ALL);
 
     /* unaligned */
     read_refused(KGL_REG_ID + 1u);

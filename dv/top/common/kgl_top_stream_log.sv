@@ -49,8 +49,13 @@ module kgl_top_stream_log #(
     int block_b;
 
     kind = int'(words[0][63:60]);
-    block_a = int'(words[0][51:47]);
-    block_b = int'(words[0][46:42]);
+    if (kind == TYPE_PROMPT || kind == TYPE_DELAYED) begin
+      block_a = int'(words[0][51:46]);
+      block_b = int'(words[0][45:40]);
+    end else begin
+      block_a = int'(words[0][51:47]);
+      block_b = block_a;
+    end
     case (kind)
       TYPE_SINGLE: begin
         if (block_a < NUM_BLOCKS) begin

@@ -102,7 +102,7 @@ if (1) begin : kgl_top_reconfig
       longint first;
       longint second;
       longint difference;
-      difference = longint'($signed(words[i][41:26]));
+      difference = longint'($signed(words[i][39:24]));
       first = words[i+1] & TIME_MASK;
       if (delayed) begin
         first = (first + 64 * longint'(DELAY)) & TIME_MASK;
