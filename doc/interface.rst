@@ -104,6 +104,10 @@ Parameters and ports
      - in
      - 1
      - sink ready
+   * - ``m_casc_*``, ``s_casc_*``
+     - out, in
+     - 64 + 3 each
+     - cascade link to the other chip (see Cascade port)
 
 Lane ``b`` occupies bits ``b*SW +: SW`` of ``lane_sample`` and ``2*b +: 2`` of
 ``lane_tag``. In the text below, SW is ``SAMPLE_WIDTH`` and HW = SW + 4 is the
@@ -151,10 +155,12 @@ Sync
 A ``sync`` pulse is *accepted* only when ``CTRL.RUN`` is clear and
 ``STATUS.IDLE`` is set in the cycle it arrives. Then, in the next cycle, the
 count is loaded from ``SYNC_VALUE`` and the phase restarts at 0. Any other
-sync is counted in ``SYNCS_IGNORED`` and changes nothing. ``STATUS.IDLE`` is
+sync is counted in ``SYNCS_IGNORED`` and changes nothing. With
+``CASC_CTRL.ENABLE`` set, a sync is accepted only when
+``CASC_STATUS.PEER_IDLE`` is set as well (see Cascade port). ``STATUS.IDLE`` is
 set when no block has an open hit or a hit in flight to the block builder, and
-the block builder, singles buffer, merge, window arrays and delay line are all
-empty.
+the block builder, singles buffer, merge, the cascade unit's FIFOs, window
+arrays and delay line are all empty.
 
 The scanner must drive ``sync`` in a fixed clock relation with the channel-0
 tags of the lanes. Block-to-block time offsets are then the same after every
@@ -730,8 +736,8 @@ Packet formats
 ^^^^^^^^^^^^^^
 
 Every header beat has the type in bits 63:60, the length of the packet in
-beats (header included) in bits 59:52 and a block index in bits 51:47.
-Reserved bits are 0.
+beats (header included) in bits 59:52 and a block index in bits 51:47, or the
+two six-bit global blocks of a coincidence in bits 51:40. Reserved bits are 0.
 
 Single (type 0, 2 beats):
 
@@ -772,13 +778,13 @@ Prompt coincidence (type 1) and delayed coincidence (type 2), 3 beats:
      - Bits
      - Field
    * - 0
-     - 51:47
-     - block of A
+     - 51:46
+     - global block of A (see Cascade port)
    * - 0
-     - 46:42
-     - block of B
+     - 45:40
+     - global block of B
    * - 0
-     - 41:26
+     - 39:24
      - time difference, signed, 1/64 sample
    * - 1
      - 63:56
@@ -879,6 +885,508 @@ before and after a clear. If the ring was cleared within ``PRE`` instants
 before ``a``, or a clear comes before ``a + POST``, the snapshot is dropped and
 counted as well.
 
+Cascade port
+------------
+
+Two chips on one ring controller board form one ring of ``2*NUM_BLOCKS``
+detector blocks. Each chip sends every single its merge releases to the other
+chip and receives the other chip's singles. A two-way *ring merge* puts the
+local and the remote singles into one stream in ring order, and the
+coincidence unit runs on that stream. Both chips therefore see every pair of
+the ring, and each reports only the pairs whose single ``A`` is its own, so the
+two output links together carry every qualifying pair once.
+
+The port needs no new clock. Both chips take the board's reference clock and
+the scanner sync, and their time bases agree once both have taken the same
+sync. Everything below runs on ``clk``, and times follow section Time: 54 bits
+in 1/64 sample, compared on their difference modulo 2^54. A *unit* below is one LSB of such a time.
+
+::
+
+                     +------ send FIFO ------> m_casc (to the other chip)
+                     |
+   merge --release---+
+                     |
+                     +------ hold FIFO ----+
+                                           +--> ring merge --> kgl_coinc
+   s_casc (from the other chip) -- receive FIFO --+
+
+The ring position (0 or 1) of a chip places its blocks in the ring. The
+global block of local block ``b`` is ``position*NUM_BLOCKS + b``, and ring
+order is (time, global block). On equal times the singles of position 0
+therefore come first. While ENABLE is clear the position is taken as 0, so
+the global block of a chip run alone is its local block.
+
+The port is part of every build. Prompt and delayed records always carry
+global blocks in six bits (see Packet formats), and a chip with
+ENABLE clear behaves as the single chip of release 1.0 in every other field.
+The singles list, snapshots, frame marks and per-block registers stay local
+and carry local blocks.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``m_casc_tdata``
+     - out
+     - 64
+     - packet beats to the other chip
+   * - ``m_casc_tvalid``, ``m_casc_tlast``
+     - out
+     - 1 each
+     - beat valid, last beat of a packet
+   * - ``m_casc_tready``
+     - in
+     - 1
+     - the other chip takes the beat
+   * - ``s_casc_tdata``
+     - in
+     - 64
+     - packet beats from the other chip
+   * - ``s_casc_tvalid``, ``s_casc_tlast``
+     - in
+     - 1 each
+     - beat valid, last beat of a packet
+   * - ``s_casc_tready``
+     - out
+     - 1
+     - low while the receive FIFO is full
+
+Both are AXI4-Stream on ``clk``. The serializer and deserializer between the
+chips are testbench models. The board link carries the beats in order. It may
+delay or stall them and corrupt bits, but it never reorders or duplicates a
+beat. While reset is asserted ``m_casc_tvalid`` and ``s_casc_tready`` are low.
+
+Cascade registers
+^^^^^^^^^^^^^^^^^
+
+The cascade registers sit in the global map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Kind
+     - Reset
+     - Fields
+   * - 0x200
+     - CASC_CTRL
+     - RS
+     - 0
+     - 0 ENABLE, 1 POSITION
+   * - 0x204
+     - CASC_SLACK
+     - RS
+     - 64
+     - 7:0 ``CASC_SLACK``, samples, 48 to 255
+   * - 0x208
+     - CASC_STATUS
+     - RO
+     - 0
+     - 0 SPLIT, 1 PEER_IDLE, 2 TIMEOUT
+   * - 0x210
+     - CASC_TX_SINGLES
+     - RO
+     - 0
+     - singles handed to the send side, each with a sequence number
+   * - 0x214
+     - CASC_TX_DROP
+     - RO
+     - 0
+     - of those, singles not sent because the send FIFO was full
+   * - 0x218
+     - CASC_RX_SINGLES
+     - RO
+     - 0
+     - remote singles taken into the ring stream
+   * - 0x21C
+     - CASC_RX_LATE
+     - RO
+     - 0
+     - remote singles dropped by the late test
+   * - 0x220
+     - CASC_RX_LOST
+     - RO
+     - 0
+     - remote singles missing from the sequence numbers, and good remote
+       singles dropped while SPLIT is set
+   * - 0x224
+     - CASC_RX_ERROR
+     - RO
+     - 0
+     - packets dropped for their check code, type or length
+   * - 0x228
+     - CASC_PAIR_LOST
+     - RO
+     - 0
+     - own candidates withheld by the gap rule
+   * - 0x400 + 8i, 0x404 + 8i
+     - CASC_PAIR_MAP_i
+     - RS
+     - all ones
+     - ring block ``i``; bit ``j`` of the first word allows ring blocks ``i``
+       and ``j``, bit ``j`` of the second allows ``i`` and ``32 + j``
+
+A write of ``CASC_SLACK`` whose bits 7:0 lie below 48 completes with
+``pslverr`` and changes nothing. Bits above the field are ignored, as for
+``COINC_DELAY``. ``CASC_PAIR_MAP_i`` exists for ``i`` below
+``2*NUM_BLOCKS``, and while ENABLE is set it replaces ``PAIR_MAP_i``. Every
+counter is 32 bits and wraps, like the other counters. SPLIT and PEER_IDLE are
+described under Split time bases, and TIMEOUT is set while the used remote
+progress comes from the time-out.
+
+Cascade packets
+^^^^^^^^^^^^^^^
+
+Every packet starts with a header beat whose bits 63:60 hold the type and bits
+59:56 the length in beats, header included. ``tlast`` marks the last beat.
+Reserved bits are 0. Bits 55:40 of the header hold the 16-bit sequence
+number, and bits 63:48 of the last beat hold the check code.
+
+Single (type 1, 2 beats):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 55:40
+     - sequence number of this single
+   * - 0
+     - 39:34
+     - global block
+   * - 0
+     - 33:26
+     - crystal
+   * - 0
+     - 25:22
+     - flags, as in the single packet of the egress
+   * - 0
+     - 21:6
+     - energy
+   * - 0
+     - 5:0
+     - time, bits 53:48
+   * - 1
+     - 63:48
+     - check code
+   * - 1
+     - 47:0
+     - time, bits 47:0
+
+Progress (type 2, 2 beats):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 55:40
+     - sequence number the next single in the stream will carry
+   * - 0
+     - 39:24
+     - settings digest
+   * - 0
+     - 23
+     - IDLE, the sender's ``STATUS.IDLE`` with ``CTRL.RUN`` clear
+   * - 0
+     - 22
+     - the sender's ring position
+   * - 0
+     - 21
+     - START, see Send side
+   * - 0
+     - 5:0
+     - progress, bits 53:48
+   * - 1
+     - 63:48
+     - check code
+   * - 1
+     - 47:0
+     - progress, bits 47:0
+
+The check code is the CRC-16 with polynomial 0x1021 and initial value 0xFFFF
+over the other 112 bits of the packet, taken from bit 63 of the header down to
+bit 0 of the last beat and skipping the check field. The settings digest is
+the same CRC over the read values of ``BUILD``, ``SYNC_VALUE_LO``,
+``SYNC_VALUE_HI``, ``COINC_WINDOW``, ``COINC_DELAY``, ``COINC_POLICY``,
+``ENERGY_WINDOW``, ``ENERGY_SHIFT``, ``CASC_SLACK`` and the
+``CASC_PAIR_MAP_i`` words of ``i`` below ``2*NUM_BLOCKS``, in address order,
+each 32-bit word bit 31 first.
+
+The digest is computed one word per cycle. After reset and after every write
+to one of these registers it takes ``11 + 4*NUM_BLOCKS`` cycles to settle,
+and until then progress packets carry the previous value (0 after reset), so
+the peer may set SPLIT until the next packet. ``SYNC_VALUE`` is in the digest
+because a chip that loads another count at the next sync splits the ring.
+Software therefore writes it on both chips while ``CTRL.RUN`` is clear, since
+during a run a difference between the two chips sets SPLIT on both until they
+agree.
+
+Send side
+^^^^^^^^^
+
+Every single the merge releases takes the next sequence number, counts one in
+``CASC_TX_SINGLES`` and is offered to the send FIFO (16 singles). A single that
+finds the send FIFO full is not sent and counts one in ``CASC_TX_DROP``, but
+its number is used all the same. The receiver then sees the gap in the numbers
+and treats the dropped single like one lost on the link. Numbers start at 0
+when ENABLE is set and wrap at 2^16. The merge never waits for the send side.
+
+A progress packet goes out every 64 cycles, at the first packet boundary after
+the period ends, so it can pass singles that wait in the send FIFO. Its
+progress is the merge progress ``P`` when the send FIFO is empty, and otherwise
+the lower of ``P`` and the time of the send FIFO head less one unit. Its
+sequence number is that of the send FIFO head, or the next number to be given
+when the FIFO is empty. Every single that follows a progress packet in the
+stream is therefore later than its progress, and the progress never decreases.
+
+When ENABLE is set, and when the sender leaves reset with ENABLE set, the next
+packet to start is a progress packet with START set, ahead of any single. After
+a reset two such packets go out, because a reset can cut a packet on the link
+and the receiver then joins the first packet after it to the cut beats. START
+is also set in every progress packet while the sender has numbered no single.
+The receiver relies on START to restart its numbers, so a restart whose START
+packets are all lost on the link is counted as a run of lost singles. Nothing
+is numbered or sent while ENABLE is clear.
+
+Receive side
+^^^^^^^^^^^^
+
+The receiver counts the beats up to ``tlast``. A packet with a bad check code,
+a type other than 1 or 2, or a length that does not match its type is dropped
+and counts one in ``CASC_RX_ERROR``. A flipped ``tlast`` joins two packets or
+cuts one, and the length check catches both.
+
+For every good packet the receiver compares its sequence number ``s`` with the
+expected number ``E``. The difference ``(s - E) mod 2^16`` singles are missing,
+they count in ``CASC_RX_LOST``, and a gap is opened for them (see Gaps). Then
+``E`` becomes ``s + 1`` after a single and ``s`` after a progress packet. The
+count is exact while fewer than 65,536 singles go missing in a row. After
+ENABLE is set the first good packet sets ``E`` without a count. A good
+progress packet with START set also sets ``E`` without a count and opens a
+gap, because the sender has restarted.
+
+A good single enters the receive FIFO (16 singles), and ``s_casc_tready`` is
+low while the FIFO is full. The peer's blocks are the global blocks of the
+other position. A good single whose block is not one of them is dropped and
+counts one in ``CASC_RX_ERROR``, after its number has been taken. A good progress packet sets the *remote progress*
+``Pr`` to its progress when it arrives, even with singles still waiting in the
+receive FIFO. Those singles may lie at or below ``Pr``. That is harmless,
+because the ring merge uses ``Pr`` only while the receive FIFO is empty and the
+late test never compares with it (below).
+
+The receiver also keeps the *stream bound* ``S``: the later of the time of the
+last good single and the last ``Pr`` plus one unit. Every remote single still
+to come is at or after ``S``.
+
+Reset, setting ENABLE and an accepted sync leave the chip without a remote
+progress. They clear ``Pr``, empty the gap table and set ``S`` to
+``64*(now - 256)``, the local horizon, taken in the cycle after the sync so
+that ``now`` is the loaded count. No single released after a sync lies below
+it, so a sync leaves no time-out gap in the span before it, which a long
+``DELAY`` would otherwise shift into the new run. The next good progress packet that passes the
+split check sets ``Pr`` again. Until then the used remote progress is ``F``
+alone.
+
+Ring merge
+^^^^^^^^^^
+
+The hold FIFO (64 singles) takes every released single, so the merge keeps
+releasing while local singles wait for the other chip. It covers the largest
+``CASC_SLACK`` at 8 M singles/s per chip plus one block at its hold-off limit.
+When it is full it stalls the merge, which only delays.
+
+The time-out is taken from the time base. With ``now`` the time base count, the
+*floor* is ``F = 64*(now - 256 - CASC_SLACK) - 1``, the time just below sample
+``now - 256 - CASC_SLACK``, and the *used remote progress* is ``U``, the later
+of ``Pr`` and ``F``. A silent or stalled peer therefore delays local singles by
+at most ``CASC_SLACK`` samples.
+
+The ring merge picks one action from the head ``L`` of the hold FIFO and the
+head ``R`` of the receive FIFO:
+
+#. When ``R`` is at or below ``F``, it is late. It is dropped and counts one in
+   ``CASC_RX_LATE``.
+#. Otherwise, when both heads are present, the earlier in ring order goes.
+#. When only ``L`` is present, it goes once ``U`` has reached ``t(L)`` at
+   position 1, or ``t(L)`` less one unit at position 0.
+#. When only ``R`` is present, it goes once ``P`` has reached ``t(R)`` at
+   position 0, or ``t(R)`` less one unit at position 1.
+
+The late test compares with ``F`` alone, not with ``U``. A progress packet
+that arrived behind ``R`` must not make ``R`` late, and a remote single is late
+only because of the time-out.
+
+The ring progress handed to the coincidence unit is the lower of two bounds,
+but never below the ring progress handed over before. The local bound is
+``t(L)`` less one unit while the hold FIFO holds a single, and ``P``
+otherwise. The remote bound is ``t(R)`` less one unit while the receive FIFO
+holds a single, late or not, and ``U`` otherwise. A late head still bounds the
+remote side, because the singles behind it can lie between ``F`` and ``Pr``.
+The ring progress does not fall back when a late head or a ``P`` that lags a
+released single gives a lower bound, so it holds its last value instead. After
+reset, the rise of ENABLE and a sync the time base can move back, and the ring
+progress is taken as the bounds give it for 15 cycles. The ring stream into the
+coincidence unit never decreases in (time, global block), and no single enters
+it at or below a ring progress already handed over.
+
+The ring merge is a pipeline of three stages, with no bypass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work in cycle ``n``
+   * - 0
+     - registers ``F`` and ``U`` from the time base count and ``Pr`` of cycle
+       ``n``
+   * - 1
+     - reads both heads and ``P`` of cycle ``n`` and the stage 0 registers,
+       and registers the action and the ring progress
+   * - 2
+     - pops the FIFO or drops the late single, hands the single and the ring
+       progress to the coincidence unit, and writes the gaps that stage 1
+       used into the gap table
+
+Stage 1 is idle in every cycle in which stage 2 acts, because the head it
+would read is being popped. The ring merge thus moves at most one single every
+two cycles, far above the ring's 16 M singles/s. ``P`` as stage 1 sees it must
+cover only local singles that are already at the hold FIFO head or taken, so
+``P`` is delayed by the hold FIFO's write-to-head latency. The same holds for
+``Pr`` and the receive FIFO, which the two-beat packets give by themselves.
+
+With ENABLE clear the unit passes the local singles and ``P`` through, sends
+nothing, keeps ``s_casc_tready`` high and drops every packet it receives,
+counting it in ``CASC_RX_ERROR``.
+
+Gaps and withheld pairs
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A chip's view of the remote stream can lack singles that the other chip has.
+Under kill all and highest energy, a missing single can change how a multiple
+is decided, so the two chips could report pairs that no single chip would.
+Each chip therefore keeps *gaps*, spans of time in which its view of the remote
+stream may be incomplete:
+
+Gaps are written into the gap table no later than the ring progress that
+could let a candidate across them is handed to the coincidence unit, and a
+candidate is tested against the table as it stands when the candidate is
+decided. The time-out gap is one entry of the table, whose end follows ``F``
+while the time-out lasts and stays where it was when it ends.
+
+* Lost run: a packet that shows missing numbers opens ``[S, H]``, where ``H``
+  is the time of the single in that packet, or for a progress packet the top
+  of the local horizon with the split margin, ``64*(now - 256 + 4) - 1``. We
+  do not end it at that packet's progress, because the progress can lag the
+  singles sent before it by a few cycles, and by one unit on equal times.
+* Time-out: while ``F`` is above ``Pr`` the span ``[S, F]`` is a gap, and it
+  grows with ``F``. It is empty, and no entry is written, while ``S`` is
+  above ``F``.
+* Late single: its own time. A single can wait in the receive FIFO behind a
+  stalled ring merge until ``F`` passes it, after ``Pr`` already covered it,
+  so its time need not lie in a time-out span.
+* Restart: a progress packet with START opens ``[S, H]`` as for a lost run.
+
+Under kill all and highest energy, an own candidate ``(A, B)`` whose decision
+span ``[t(A) - WINDOW, t(B) + WINDOW]`` meets a gap when it is decided is
+withheld. It is neither reported nor counted as killed, and it counts one in
+``CASC_PAIR_LOST``. Under all pairs a missing single only loses its own pairs,
+and gaps are ignored. In the delayed window a copy sits at ``t + 64*DELAY``,
+so a delayed candidate is withheld when its decision span meets a gap or a
+gap shifted by ``64*DELAY``. The decision span of a delayed candidate is taken
+over the times of its two items in the delayed stream, from the earlier less
+``WINDOW`` to the later plus ``WINDOW``. Every pair a chip reports is then one that a
+single chip seeing the whole ring would also report.
+
+A withheld candidate still counts as a partner of the singles in it, so
+withholding changes no other decision. With ENABLE clear or under all pairs
+the gap table is ignored.
+
+A gap can be forgotten once the ring progress has passed its end plus
+``64*DELAY + 3*WINDOW``, since every candidate whose span can meet it has been
+decided by then. The gap table has four entries. A new gap that finds it full
+is merged into the newest entry as the span covering both, which can only
+withhold more. The coincidence unit decides a candidate a few cycles after the
+ring progress that allows it, so it keeps its own copy of every gap until its
+decisions have passed the gap's end plus ``64*DELAY + 3*WINDOW``. A gap
+forgotten by the cascade side at that progress is thus still seen by a
+candidate decided at it.
+
+Note that a silent or stalled peer makes a time-out gap of everything after
+``S``. Under kill all and highest energy the chip then withholds every own
+candidate until the peer's progress returns, including pairs of its own blocks,
+because a remote single could have been in any of their spans. Under all pairs
+the chip's own pairs are exactly those of a run without the stall. A chip run
+alone should have ENABLE clear.
+
+Ownership and counters
+^^^^^^^^^^^^^^^^^^^^^^
+
+Every pair is decided on both chips, and only the chip that owns ``A`` reports
+it and counts it in ``PROMPTS``, ``DELAYED``, ``KILLED_MULTIPLES`` or
+``CASC_PAIR_LOST``. ``A`` is the first in ring order for a prompt record and
+the single whose copy was delayed for a delayed record. ``WINDOW_OVERFLOWS``
+and ``DELAY_LINE_DROPS`` of a single count on the chip that owns the single.
+With the cascade enabled the window arrays hold one entry per ring block and
+stream, and the block-order rule of the delayed window uses global blocks.
+
+Once both chips have drained, the counters balance for each direction:
+
+::
+
+   CASC_TX_SINGLES (sender) = CASC_RX_SINGLES + CASC_RX_LATE + CASC_RX_LOST (receiver)
+
+``CASC_TX_DROP`` of the sender is part of ``CASC_RX_LOST`` of the receiver. The
+balance holds from the later of the two chips' last reset or ENABLE, while
+fewer than 65,536 singles go missing in a row.
+
+Prompt and delayed records carry global blocks (see Packet formats). While
+ENABLE is clear every block is local and owned, and the pair map is
+``PAIR_MAP_i`` for the chip's own blocks.
+
+Split time bases
+^^^^^^^^^^^^^^^^
+
+Each chip checks every good progress packet. SPLIT is set when its progress is
+above the top of the local horizon plus a margin of 4 samples,
+``64*(now - 256 + 4) - 1``, when its digest differs from the local digest, or
+when its ring position equals the local one. The next good progress packet
+that passes all three checks clears SPLIT. While SPLIT is set, ``Pr`` is not
+updated and every good single is dropped and counts in ``CASC_RX_LOST``. Its
+number is still taken, but it neither moves ``S`` nor opens a lost-run gap,
+because its time comes from a time base that does not agree with ours. Since
+``Pr`` stands still, the time-out gap covers the remote stream. With ENABLE
+clear, SPLIT and PEER_IDLE are clear. A sync taken does not clear SPLIT.
+
+Only a peer ahead in time can be told from a stalled one, because a stalled
+peer also sends old progress. A chip whose time base is ahead of the other
+therefore sees it as stalled, takes nothing but late singles from it and
+counts them in ``CASC_RX_LATE``, while the other chip sets SPLIT. A peer reset
+shows as silence and then as a restart.
+
+With ENABLE set, a sync is accepted only when ``CTRL.RUN`` is clear,
+``STATUS.IDLE`` is set and ``CASC_STATUS.PEER_IDLE`` is set. PEER_IDLE is the
+IDLE bit of the last good progress packet, and it clears when no good progress
+packet has arrived for 256 cycles. A chip that becomes idle less than a
+progress period plus the link latency before the sync can be seen idle by
+itself and not yet by the other chip, so only one of them takes the sync, and
+the check above then sets SPLIT on the chip left behind. Software avoids this
+by clearing ``CTRL.RUN`` on both chips and waiting until both show
+``STATUS.IDLE`` and PEER_IDLE before it asks for a sync.
+
+
 Registers
 ---------
 
@@ -897,6 +1405,7 @@ An access completes with ``pslverr`` and changes nothing when:
   ``STATUS.IDLE`` is clear,
 * it writes ``COINC_DELAY`` or ``COINC_WINDOW`` so that ``DELAY`` would be 0,
   above 1024, or ``64*DELAY <= 2*WINDOW``,
+* it writes ``CASC_SLACK`` with bits 7:0 below 48,
 * it reaches ``TABLE_DATA`` with a table, block or index out of range.
 
 ``apb_prdata`` is 0 in the cycle in which a write, or any access with
@@ -910,6 +1419,9 @@ is idle), W1S write one to set.
 
 Global registers
 ^^^^^^^^^^^^^^^^
+
+The cascade registers at 0x200 to 0x228 and 0x400 to 0x5FC are given under
+Cascade port. Every other global offset below 0x800 is unmapped.
 
 .. list-table::
    :header-rows: 1
