@@ -1181,7 +1181,9 @@ gap, because the sender has restarted.
 A good single enters the receive FIFO (16 singles), and ``s_casc_tready`` is
 low while the FIFO is full. The peer's blocks are the global blocks of the
 other position. A good single whose block is not one of them is dropped and
-counts one in ``CASC_RX_ERROR``, after its number has been taken. A good progress packet sets the *remote progress*
+counts one in ``CASC_RX_ERROR``, after its number has been taken. While SPLIT
+is set the rule of Split time bases comes first, and such a single counts in
+``CASC_RX_LOST``. A good progress packet sets the *remote progress*
 ``Pr`` to its progress when it arrives, even with singles still waiting in the
 receive FIFO. Those singles may lie at or below ``Pr``. That is harmless,
 because the ring merge uses ``Pr`` only while the receive FIFO is empty and the
@@ -1238,7 +1240,8 @@ remote side, because the singles behind it can lie between ``F`` and ``Pr``.
 The ring progress does not fall back when a late head or a ``P`` that lags a
 released single gives a lower bound, so it holds its last value instead. After
 reset, the rise of ENABLE and a sync the time base can move back, and the ring
-progress is taken as the bounds give it for 15 cycles. The ring stream into the
+progress is taken as the bounds give it for 15 cycles, and the order of the
+ring stream starts again. Between those events the ring stream into the
 coincidence unit never decreases in (time, global block), and no single enters
 it at or below a ring progress already handed over.
 

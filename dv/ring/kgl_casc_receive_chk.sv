@@ -64,6 +64,7 @@ module kgl_casc_receive_chk (
     logic [63:0] tail;
     int kind;
     int number;
+    int missing;
     bit single;
 
     packets++;
@@ -85,7 +86,8 @@ module kgl_casc_receive_chk (
         start_packets += longint'(header[21]);
       end
     end else begin
-      lost += longint'((number - expected + SEQUENCE_MODULUS) % SEQUENCE_MODULUS);
+      missing = (number - expected + SEQUENCE_MODULUS) % SEQUENCE_MODULUS;
+      lost += longint'(missing);
     end
     expected_known = 1'b1;
     expected = single ? (number + 1) % SEQUENCE_MODULUS : number;

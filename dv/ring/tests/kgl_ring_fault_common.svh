@@ -144,7 +144,7 @@ endtask
 
 // Cascade output of a chip held for a number of cycles, starting on a sample
 task automatic fault_stall_cascade(input int chip, input int cycles);
-  while (u_chip0.quiet_cycles % CYCLES_PER_SAMPLE != 0) @(posedge clk);
+  while (u_chip0.quiet_cycles % longint'(CYCLES_PER_SAMPLE) != 0) @(posedge clk);
   if (chip == 0) u_forward.hold_input = 1'b1;
   else u_back.hold_input = 1'b1;
   u_chip0.wait_cycles(cycles);
@@ -287,7 +287,7 @@ function automatic void fault_take_record(input int chip);
   longint header;
   longint time_a;
   longint time_b;
-  int delayed;
+  bit delayed;
   int difference;
   header = fault_record[chip][0];
   delayed = kgl_seq_packet_type(header) == PACKET_DELAYED;

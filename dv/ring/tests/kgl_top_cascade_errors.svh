@@ -73,7 +73,8 @@ task automatic kgl_top_cascade_errors_body();
                       end_counts[chip][FAULT_PAIR_LOST]));
     end
   end
-  if (u_forward.cuts + u_back.cuts != ROUNDS || u_forward.joins + u_back.joins != ROUNDS) begin
+  if (u_forward.cuts + u_back.cuts != longint'(ROUNDS) ||
+      u_forward.joins + u_back.joins != longint'(ROUNDS)) begin
     error("the links made fewer cuts or joins than asked");
   end
   u_chip0.reconcile_singles(u_chip0.all_blocks());

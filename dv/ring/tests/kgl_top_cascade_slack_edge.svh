@@ -33,7 +33,7 @@ task automatic kgl_top_cascade_slack_edge_body();
     if (round < ROUNDS / 2) begin
       fault_stall_cascade(chip, cycles);
     end else begin
-      while (u_chip0.quiet_cycles % CYCLES_PER_SAMPLE != 0) @(posedge clk);
+      while (u_chip0.quiet_cycles % longint'(CYCLES_PER_SAMPLE) != 0) @(posedge clk);
       if (chip == 0) u_forward.hold_output = 1'b1;
       else u_back.hold_output = 1'b1;
       u_chip0.wait_cycles(cycles);
