@@ -1146,9 +1146,13 @@ when ENABLE is set and wrap at 2^16. The merge never waits for the send side.
 
 A progress packet goes out every 64 cycles, at the first packet boundary after
 the period ends, so it can pass singles that wait in the send FIFO. Its
-progress is the merge progress ``P`` when the send FIFO is empty, and otherwise
-the lower of ``P`` and the time of the send FIFO head less one unit. Its
-sequence number is that of the send FIFO head, or the next number to be given
+progress is the lowest of the merge progress ``P``, the time of the send FIFO
+head less one unit while the FIFO holds a single, and ``64*(now - 257) - 1``,
+one sample below the local horizon. ``P`` runs ahead of the horizon whenever
+every block shows a waiting single, and the peer's split check would take such
+a progress for a time base ahead of its own. No single released later lies at
+or below the cap, because the merge releases none at or below its horizon. The
+ring merge of the sending chip uses ``P`` itself. Its sequence number is that of the send FIFO head, or the next number to be given
 when the FIFO is empty. Every single that follows a progress packet in the
 stream is therefore later than its progress, and the progress never decreases.
 

@@ -69,6 +69,30 @@ module kgl_cascade
   assign release_valid = merge_casc_single_valid && local_ready;
   assign casc_merge_single_ready = local_ready;
 
+  // Progress to send, capped at the local horizon
+  // The merge progress runs ahead of the horizon whenever every block shows a
+  // head, and the peer's split check would take that for a time base ahead
+  // of its own. The cap lags the count by a sample more than the merge's own
+  // horizon, so no single released later can lie at or below it.
+  localparam int unsigned SEND_HORIZON_OFFSET = MERGE_BOUND + 2;
+
+  kgl_time_t send_horizon_q;
+  kgl_time_t send_progress_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_horizon_q  <= '0;
+      send_progress_q <= '0;
+    end else begin
+      send_horizon_q <= {
+        ctrl_casc_time_count - kgl_count_t'(SEND_HORIZON_OFFSET), {FRACTION_W{1'b1}}
+      };
+      send_progress_q <= time_before(
+          send_horizon_q, merge_casc_progress
+      ) ? send_horizon_q : merge_casc_progress;
+    end
+  end
+
   // Send side
   logic send_event_tx_single;
   logic send_event_tx_drop;
@@ -83,7 +107,7 @@ module kgl_cascade
       .local_idle     (ctrl_casc_idle),
       .release_valid  (release_valid),
       .release_single (local_single),
-      .progress       (merge_casc_progress),
+      .progress       (send_progress_q),
       .m_casc_tdata   (m_casc_tdata),
       .m_casc_tvalid  (m_casc_tvalid),
       .m_casc_tlast   (m_casc_tlast),
