@@ -1151,8 +1151,9 @@ head less one unit while the FIFO holds a single, and ``64*(now - 257) - 1``,
 one sample below the local horizon. ``P`` runs ahead of the horizon whenever
 every block shows a waiting single, and the peer's split check would take such
 a progress for a time base ahead of its own. No single released later lies at
-or below the cap, because the merge releases none at or below its horizon. The
-ring merge of the sending chip uses ``P`` itself. Its sequence number is that of the send FIFO head, or the next number to be given
+or below the capped value, because ``P`` bounds the singles waiting in the
+merge and a single that arrives later lies above the horizon. The ring merge
+of the sending chip uses ``P`` itself. Its sequence number is that of the send FIFO head, or the next number to be given
 when the FIFO is empty. Every single that follows a progress packet in the
 stream is therefore later than its progress, and the progress never decreases.
 
