@@ -8,8 +8,8 @@ Each row gives the failing case, its severity, the fix now in
 ``doc/interface.rst`` or the design, and the test or run that covers it. A
 cover entry marked *planned* names a test that does not exist yet, and one
 marked *failing* names a test that exists but does not pass yet, so in both
-cases the fix is not yet shown to work. Rows C1 to C5 come from the review of the cascade port plan, whose port is
-not built yet. Rows R7 to R19 came from the tests
+cases the fix is not yet shown to work. Rows C1 to C5 come from the review of
+the cascade port plan. Rows R7 to R19 came from the tests
 themselves. A case of ``tb_kgl_lane`` runs in the directed lane test
 ``kgl_lane``, and a case or segment of ``tb_kgl_merge`` or ``tb_kgl_coinc``
 in the unit test ``kgl_merge`` or ``kgl_coinc``. Every other test is named
@@ -344,8 +344,11 @@ as ``make test`` runs it.
      - A hold FIFO between the merge and the ring merge keeps the merge and
        its progress moving, and the time-out comes from the time base.
      - ``make model``: ``kgl_cascade_exchange`` checks that every run
-       drains and that a local single waits no longer than the slack. The
-       two-chip tests are *planned* with the port
+       drains and that a local single waits no longer than the slack.
+       ``kgl_top_cascade_alternate`` (strict alternation at 8 M singles/s
+       per chip, counters exact) and ``kgl_top_cascade_stall`` (a stalled
+       output link and a silent peer, the other chip's own pairs as its own
+       view gives them)
    * - C2
      - Cascade plan: a single that one chip drops as late makes the two
        chips decide a multiple on different singles, so under highest
@@ -357,8 +360,11 @@ as ``make test`` runs it.
        withheld and counted in ``CASC_PAIR_LOST``.
      - ``make model``: ``kgl_cascade_exchange`` checks every reported pair
        against the whole ring and the counters after draining, under all
-       three policies (cases 1 to 6 of ``doc/cascade.rst``). The two-chip
-       tests are *planned*
+       three policies (cases 1 to 6 of the cascade model checking).
+       ``kgl_top_cascade_errors`` (bit errors, flipped ``tlast``, cut and
+       joined packets, counts exact by sequence) and
+       ``kgl_top_cascade_late_multiple`` (no single in two reported pairs,
+       withheld pairs bounded by ``CASC_PAIR_LOST``)
    * - C3
      - Cascade plan: a remote single passes a late test made on arrival, the
        time base steps, and a later local single leaves ahead of it, so the
@@ -366,8 +372,10 @@ as ``make test`` runs it.
      - medium
      - The late test is made at the receive FIFO head in the same cycle and
        against the same time-out floor as the ring merge's choice.
-     - ``make model``: ``kgl_cascade_pipeline`` (case 7 of
-       ``doc/cascade.rst``). The two-chip tests are *planned*
+     - ``make model``: ``kgl_cascade_pipeline`` (case 7 of the cascade
+       model checking), the proof ``kgl_cascade_late``, the unit test
+       ``kgl_cascade_ring`` and ``kgl_top_cascade_slack_edge`` (stalls that
+       end at the slack, ring order checked by a bound checker)
    * - C4
      - Cascade plan: at a slack of 1,023 samples a healthy chip would lose
        its own singles to a peer's stall, and at 16 samples every remote
@@ -375,16 +383,18 @@ as ``make test`` runs it.
      - medium
      - ``CASC_SLACK`` is run-static, 48 to 255 samples, and the hold FIFO
        covers the largest at the rated rate plus a flooded block.
-     - Budget in ``doc/cascade.rst``, not modeled. The two-chip test is
-       *planned*
+     - Budget in the interface specification, not modeled.
+       ``kgl_top_cascade_stall`` runs a stall at the largest slack. The
+       flooded block at 8 M singles/s with a peer stall is *planned*
    * - C5
      - Cascade plan: one chip takes a sync that the other misses, and every
        cross-chip pair of the next run is lost without a sign.
      - medium
      - A sync is taken only when both chips report idle, and every progress
        packet is checked against the local time base and a settings digest.
-     - Worked through by hand in ``doc/cascade.rst``, not modeled. The
-       two-chip tests are *planned*
+     - Worked through by hand in the interface specification, not modeled.
+       ``kgl_top_cascade_split`` (a sync taken by one chip, a peer reset,
+       other settings, equal positions) and ``kgl_top_cascade_disabled``
 
 Points that held when worked through: the history RAM slot schedule, the
 block builder's skid buffers, the link budget, two beats per single, and the

@@ -25,7 +25,9 @@ test takes one line in ``tb_kgl_top.sv``, ```KGL_TOP_TEST(<name>)``, which
 includes the file and runs the task under ``+test=<name>``, and one line in
 ``top.mk``. A line in ``top.mk`` can also run the task of another test under
 a name of its own and with other plusargs. An unknown test name fails the
-run.
+run. Two chips joined by their cascade ports run on a bench of their own,
+``tb_kgl_ring`` in ``dv/ring/``, whose tests follow the same pattern (see
+Two-chip bench).
 
 Bench
 -----
@@ -126,6 +128,45 @@ gap of at least 48 instants after its last pulse, so no pulse is cut.
 
 A watchdog ends a hung run, every wait for idle has a limit, and a run passes
 only when it prints ``PASS`` with no error.
+
+Two-chip bench
+^^^^^^^^^^^^^^
+
+``tb_kgl_ring`` holds two copies of the shared bench on one clock, chip 0 at
+ring position 0 and chip 1 at position 1, each with its own lane drivers, APB
+driver, stream sink and C model. Both chips leave reset in the same cycle, and
+their models are joined into one ring, so each model sees the singles of both
+chips and predicts the records that its own chip owns. A ``kgl_board_link``
+carries each direction. It gives the 10 Gb/s rate as a credit of 25 beats in
+72 cycles, a latency of up to 100 cycles with jitter, random stalls, a hold at
+either end, bit errors, cut and joined packets (a flipped ``tlast``) and a
+deserializer of 256 beats that backs up into the sender, and it never reorders
+or repeats a beat. ``kgl_casc_monitor`` checks every packet a chip sends
+against the packet rules of the specification (two beats, check code, type,
+reserved bits, the sender's own blocks, START up to the first numbered single,
+singles in ring order above the last progress, and a progress that never
+falls). ``kgl_casc_receive_chk``, bound into every board link, sorts the
+delivered packets as the receiver must (damaged, foreign block, good, numbers
+missing). ``kgl_ring_order_chk``, bound into ``kgl_top``, asserts that the
+ring stream into ``kgl_coinc`` rises in (time, global block) and that no single
+enters it at or below a ring progress already handed over.
+
+A sync goes to both chips in one cycle, once each shows PEER_IDLE without
+SPLIT. At the end of a run both chips must be idle again 1,000 cycles after
+they first went idle, because singles can still be on a link, and then both
+models are closed and every counter is compared. ``CASC_RX_ERROR`` and
+``CASC_STATUS`` are read without the model, which cannot know what a link
+damaged. The fault tests take the models apart and clear the pairs across the
+chips in ``CASC_PAIR_MAP``, so under all pairs each chip's records follow from
+its own singles. They also check the cascade counters against the links:
+``CASC_RX_ERROR`` against the damaged and foreign packets delivered,
+``CASC_RX_LOST`` against the numbers missing in good packets,
+``CASC_RX_SINGLES`` plus ``CASC_RX_LATE`` against the good singles delivered,
+and ``CASC_TX_DROP`` and ``CASC_TX_SINGLES`` against the numbers the sender
+skipped and used. A test is the task ``<name>_body`` in
+``dv/ring/tests/<name>.svh``, and ``dv/ring/ring.mk`` lists every test with
+its build, seeds and plusargs. Each configuration is one build, without the
+block builder's record checker, which follows a single model.
 
 Tests
 -----
@@ -569,13 +610,128 @@ Tests
        while the counters are read is left out. ``+positive_thresholds``
        draws the largest threshold in place of each negative one.
      -
+   * - ``kgl_top_cascade_union``
+     - 16, 14, 128
+     - Both generators run on one seed, so a block and its twin on the other
+       chip see the same pulses and pair at equal times, except on the
+       blocks whose coarse offset moves them by 20/64 or 7/64 sample, and
+       both chips own pairs across the ring. The odd blocks of chip 1 also
+       get arrivals of their own. Each run is synced to 2,500 instants
+       before the 48-bit wrap. Three runs take all pairs, kill all with an
+       energy window, and highest energy with one pair of twins excluded
+       through ``CASC_PAIR_MAP``. The links have a latency of 100 cycles on
+       seed 1 and of 30 to 100 cycles with short stalls on seed 2. Each
+       chip's records and counters must equal its model's, each direction
+       must balance with every loss counter at 0, ``CASC_TX_SINGLES`` must
+       equal the singles the blocks accepted and the numbers on the link,
+       the settings digests must equal the models', and the identity must
+       hold.
+     -
+   * - ``kgl_top_cascade_alternate``
+     - 16, 14, 128
+     - Singles of the two chips in strict alternation, 7 samples apart, at
+       8 M singles/s per chip. Every block pulses once in 224 samples with a
+       fixed amplitude and position, and the lanes are delayed so that the
+       blocks of the two chips take turns. Records, counters and the balance
+       as in the union test, and the identity with pile-up as the only loss.
+     - C1
+   * - ``kgl_top_cascade_disabled``
+     - 16, 14, 128
+     - ENABLE set on chip 0 alone, then on chip 1 alone, then on neither,
+       under all pairs, because a chip that times out withholds every
+       candidate under the other policies. The enabled chip must show
+       TIMEOUT, send singles and keep ``CASC_TX_DROP``, ``CASC_RX_LATE``,
+       ``CASC_RX_LOST`` and ``CASC_PAIR_LOST`` at 0. The disabled chip must
+       send no beat and count every packet delivered to it in
+       ``CASC_RX_ERROR``. With both disabled no beat crosses a link. Records,
+       counters and the identity against the models.
+     - C1
+   * - ``kgl_top_cascade_small``
+     - 4, 12, 64
+     - The union test on chips of 4 blocks.
+     -
+   * - ``kgl_top_cascade_large``
+     - 32, 16, 512
+     - The union test on chips of 32 blocks, a ring of 64.
+     -
+   * - ``kgl_top_cascade_stall``
+     - 16, 14, 128
+     - At ``CASC_SLACK`` 255, chip 0's output stream stalls for 8,000
+       cycles, then its cascade output is held at the link for three times
+       the slack, and then the link from chip 0 is held at its far end until
+       the traffic stops, so chip 1 sees a silent peer. Under all pairs on
+       each chip's own view. Chip 1 must show TIMEOUT in both holds and no
+       SPLIT, and it must count late or lost singles but lose none of its
+       own singles to buffer space or lateness. Each direction must balance,
+       the counters must agree with the links, no candidate may be withheld,
+       and the identity and the ring order must hold.
+     - C1, C4
+   * - ``kgl_top_cascade_errors``
+     - 16, 14, 128
+     - Bit errors at 3,000 per million beats on both links, and in each of
+       six rounds one more flipped bit per link, one cut packet and one
+       joined pair of packets. Under all pairs on each chip's own view. Each
+       chip must receive at least one damaged packet and no more than the
+       damage allows (one per bit error or join, two per cut). Each direction
+       must balance, the counters must agree with the links, SPLIT must stay
+       clear, no candidate may be withheld, and the identity and the ring
+       order must hold.
+     - C2
+   * - ``kgl_top_cascade_late_multiple``
+     - 16, 14, 128
+     - Twins see the same pulses, so every pair has a twin pair on the other
+       chip and the four singles form a multiple. Under kill all and then
+       highest energy, three times each, chip 0's cascade output is held for
+       4,000 cycles and its output stream stalls for 8,000 cycles (cases 5
+       and 6 of the cascade model checking). The models stay joined and give
+       the records of the whole ring. A chip may report only records that
+       the whole ring reports, the records it misses may not exceed
+       ``CASC_PAIR_LOST`` plus twice its late and lost singles, ``PROMPTS``
+       and ``DELAYED`` must equal its delivered records, no single may be in
+       two records across both outputs, and chip 1 must withhold candidates
+       under both policies. Each direction must balance, and the counters
+       must agree with the links and the ring order hold.
+     - C2
+   * - ``kgl_top_cascade_slack_edge``
+     - 16, 14, 128
+     - At ``CASC_SLACK`` 48, 24 stalls of 47, 48 and 49 samples, each
+       starting on a sample, at the sending end of each link in turn and
+       then at its receiving end, with 150 instants or a little more between
+       them. Under all pairs on each chip's own view. Each direction must
+       balance, the counters must agree with the links, SPLIT must stay
+       clear, no candidate may be withheld, and the identity and the ring
+       order must hold.
+     - C3, C4
+   * - ``kgl_top_cascade_split``
+     - 16, 14, 128
+     - A healthy run, then another ``COINC_WINDOW`` on chip 1, so the
+       digests differ, then both chips at position 0, then a sync taken by
+       chip 0 alone, then chip 1 reset in mid-run and enabled again, all
+       under all pairs on each chip's own view. Other settings and equal
+       positions must set SPLIT on both chips, and each must take none of
+       the other's singles and count every one in ``CASC_RX_LOST``, or in
+       ``CASC_RX_ERROR`` for a block of its own position. After the lone sync
+       chip 0 sees its peer ahead and shows SPLIT, while chip 1 shows
+       TIMEOUT and counts every single of chip 0 in ``CASC_RX_LATE``. After
+       the reset chip 0 shows TIMEOUT without SPLIT and counts only the
+       damaged packets, and chip 1 counts the packets delivered while its
+       ENABLE is clear (one more for a packet that the reset cut) and shows
+       SPLIT until a sync on both chips. SPLIT must clear each time its cause
+       goes, and the healthy runs must count no loss.
+     - C5
 
-The build column gives ``NUM_BLOCKS``, ``SAMPLE_WIDTH`` and ``MERGE_DEPTH``.
-Every value the requirements name for the three parameters is built by at
-least one test in ``make test``: 4, 16 and 32 blocks, 12, 14 and 16-bit
-samples, and merge depths of 64, 128 and 512.
+The build column gives ``NUM_BLOCKS``, ``SAMPLE_WIDTH`` and ``MERGE_DEPTH``,
+for the ``kgl_top_cascade_*`` tests the build of each chip. Those tests run
+on the two-chip bench on seeds 1 and 2. Every value the requirements name for
+the three parameters is built by at least one test in ``make test``: 4, 16
+and 32 blocks, 12, 14 and 16-bit samples, and merge depths of 64, 128 and
+512.
 Review cases 2, R8 and R13 to R15 are covered by the lane tests and case 12
-by the synthesis and layout runs, so no top-level test names them.
+by the synthesis and layout runs, so no top-level test names them. Cases C1
+to C5 come from the review of the cascade port. Case C4 is covered only in
+part, because no test floods a block on a chip of the ring, so no run checks
+that the hold FIFO covers the largest slack at the rated rate plus a flooded
+block.
 
 Features at the top level
 -------------------------
@@ -726,11 +882,17 @@ and the lines below also name the parts of features that no test runs.
        holds the merge)
    * - reset in mid-traffic and an access in the first cycle after it
      - ``kgl_top_reset`` (random backpressure), ``kgl_top_reset_stall``
-       (packet half sent with ``tready`` low). The chip has one reset.
+       (packet half sent with ``tready`` low), ``kgl_top_cascade_split`` (one
+       chip of a ring reset in mid-run). The chip has one reset.
    * - merged stream in order, every single consumed or counted, every pair
        once
      - every test (rising times per block, the singles-list reconciliation,
        records against the model)
+   * - cascade port between two chips, from the requirements' later work
+     - the ``kgl_top_cascade_*`` tests (records of both chips against the
+       joined models, the counter balance and the link faults), and the unit
+       tests ``kgl_cascade_link``, ``kgl_cascade_ring``, ``kgl_ctrl_casc`` and
+       ``kgl_coinc`` (ownership and the gap rule)
 
 Snapshots and targets 3 and 4
 -----------------------------
@@ -1036,6 +1198,112 @@ With the generator's pulse shape (rise 0.7 and decay 4.5 instants), noise of
 for sizes 1:1 and 4:1 and 5 instants for 1:4. At 4 instants, as on the
 flooded block of target 4, only 2 of the 12 pairs give two arrivals.
 
+Cascade unit tests
+------------------
+
+The cascade port has three unit tests of its own, and the coincidence unit
+test now runs on ring streams. Each runs on seeds 1 to 3 in ``make test``,
+and the checkers of the cascade units (``kgl_cascade_send_chk``,
+``kgl_cascade_receive_chk`` and ``kgl_cascade_ring_chk``) are bound in every
+build. The numbered cases in the last column are those of the cascade model
+checking.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 46 24
+
+   * - Test
+     - Builds
+     - Covers
+     - Review cases
+   * - ``kgl_cascade_link``
+     - 16 and 32 blocks
+     - One ``kgl_cascade_send`` and one ``kgl_cascade_receive`` of the other
+       position (which alternates with the seed), joined by a link model
+       with a latency of 2 to 40 cycles, random stalls on both sides and, in
+       the error phases, a flipped bit, a flipped ``tlast`` or a lost beat in
+       8% of the packets. A merge model releases singles below the sender's
+       horizon, with ties, and a progress below every single still to come.
+       The send side is checked against the packet rules: the handshake, two
+       beats with a good check code, START first after reset or ENABLE and
+       only until a single is numbered, a progress packet within 68 ready
+       cycles with the digest, position and IDLE bit of its start, every
+       released single sent under its number with its fields or dropped only
+       with 16 in the send FIFO, and a progress below every single still
+       waiting that never falls and never passes the merge progress. The
+       receive side is checked cycle by cycle against a reference of the
+       receive rules: ``s_casc_tready``, the FIFO head, ``Pr``, ``S``, each
+       gap, the ``CASC_RX_ERROR`` and ``CASC_RX_LOST`` events, SPLIT and
+       PEER_IDLE. The phases bring receiver backpressure that must drop
+       singles, foreign blocks, another digest, an equal position and a
+       sender 40 samples ahead (each must set SPLIT and clear it again),
+       three restarts, a reset of each side in mid-traffic and ENABLE clear
+       on each side. A last segment from a fresh ENABLE must balance exactly
+       after draining, and the run fails if any of these cases did not
+       occur.
+     - C2, C5, case 3
+   * - ``kgl_cascade_ring``
+     - 16 blocks
+     - ``kgl_cascade_ring`` against a reference of the ring merge rules. The
+       bench stands in for the merge, whose progress can lag by three cycles
+       or cover a single released in the same cycle, and for the peer, its
+       link (latency, lost packets, a progress packet every 64 cycles) and
+       the receive side (a FIFO of 16, ``Pr``, ``S`` and lost-run gaps). In
+       every cycle the ring stream must rise in (time, global block) and
+       stay above the ring progress, local singles must leave in release
+       order and remote ones as the FIFO head with their pop and event, a
+       late drop must lie at or below the F of its stage 0 cycle, the ring
+       progress may not fall or cover a held local single, no single may
+       wait more than 6 cycles once its rule lets it go, TIMEOUT must follow
+       the rule, and every span the ring progress crossed (lost run, late
+       single, time-out) must lie in one gap entry, which must go within 4
+       cycles of its expiry. Random runs cover both positions, lost packets,
+       link stalls, a silent peer, a stalled output, a held merge, a fast
+       time base, heavy load, the count wrap, and ENABLE clear or toggled.
+       Directed cases cover the time-out entry that follows F (case 5), a
+       late single behind a stalled ring merge (case 6), a single that a
+       covering progress overtakes in the FIFO (case 4), five lost runs in a
+       table of four, a lost progress packet, expiry, 48 local singles one
+       every two cycles (case 9), a progress that covers a single released
+       in the same cycle (cases 1 and 8), remote singles that reach the head
+       near F while the time base steps every cycle (case 7), late heads
+       (case 2), restarts that move the time base back and a reset in
+       mid-traffic.
+     - C1, C2, C3, cases 1, 2 and 4 to 9
+   * - ``kgl_ctrl_casc``
+     - 4, 16 and 32 blocks
+     - ``kgl_ctrl`` over APB and at its cascade ports against a register
+       model: reset values, absent addresses, misaligned, read-only and
+       partial-strobe accesses, ``CASC_SLACK`` values from 0 to 255 and with
+       bits above the field (below 48 refused), ``CASC_STATUS``, the
+       run-static rule under the run bit and under a busy chip,
+       ``CASC_PAIR_MAP`` in place of ``PAIR_MAP`` while ENABLE is set, the
+       settings digest after random writes against a reference CRC that is
+       itself checked on "123456789" (the digest may never show a value that
+       no settings state had), counter events several per cycle and the wrap
+       of ``CASC_RX_LOST`` and ``CASC_PAIR_LOST``, the sync rule with and
+       without ENABLE against PEER_IDLE, idle and the run bit (restart pulse
+       and loaded count), the idle bit for the peer, ``SYNCS_IGNORED``, and a
+       reset in the middle of a digest pass followed by reads.
+     - C4, C5
+   * - ``kgl_coinc``
+     - 16 and 5 blocks
+     - The reference sorter now takes a ring of 2 x ``NUM_BLOCKS`` blocks,
+       ownership and a gap table driven by the bench, whose entries can grow
+       with the progress and are forgotten at their expiry. New segments
+       check ownership at both positions by hand, the gap rule by hand (a
+       prompt pair withheld by a late single's gap and a delayed pair by a
+       gap shifted by the delay, both reported under all pairs), random ring
+       streams at both positions under every policy with pairs across the
+       chips removed from the map and random stalls, gaps of every kind under
+       every policy with stalled outputs (withheld only under kill all and
+       highest energy), delay-line drops and window overflows counted for
+       own singles only, and a full gap table with the cascade off, which
+       withholds nothing. Five blocks put the ring boundary off a power of
+       two, and the single-chip segments that need more blocks run at 16
+       only.
+     - C2
+
 Cover points
 ------------
 
@@ -1098,6 +1366,19 @@ Cover points
      - ``kgl_egress_singles_sched``, ``kgl_top_list_shares``
    * - snapshot round held by a block in flight
      - ``kgl_top_snapshot``
+   * - sync accepted with the cascade on, sync ignored while the peer is not
+       idle
+     - ``kgl_ctrl_casc``, the two-chip tests (accepted)
+   * - send FIFO drop, progress packet that passes a waiting single, lost
+       run, receive FIFO full, SPLIT set
+     - ``kgl_cascade_link``, ``kgl_top_cascade_split`` (SPLIT)
+   * - late drop, time-out while a remote progress is held
+     - ``kgl_cascade_ring``, ``kgl_top_cascade_split``,
+       ``kgl_top_cascade_stall`` (time-out)
+   * - gap table full, gap expiry, both FIFO heads at equal times
+     - ``kgl_cascade_ring``, ``kgl_top_cascade_union`` (equal times)
+   * - hold FIFO full
+     - no test aims at it yet
 
 Coverage
 --------
@@ -1105,7 +1386,7 @@ Coverage
 Every simulation build carries Verilator line, branch and cover property
 points (``--coverage-line --coverage-user``), and each run writes its data
 next to its log (``seed1.dat`` for seed 1). ``make coverage`` merges the data
-of the seed-1 run of every unit, lane and top-level test with
+of the seed-1 run of every unit, lane, top-level and two-chip test with
 ``verilator_coverage``, and ``dv/coverage/kgl_coverage.py`` prints one line
 per RTL folder and one for the whole of ``rtl/``. When ``make test`` runs in
 the same call, as in CI, the coverage target takes its runs. Alone, it runs
@@ -1156,6 +1437,14 @@ Every cover point of the table above is one or more cover properties, and the
 lane cases add a few of their own. The Hit column gives the tests whose seed-1
 coverage run hit the property.
 
+No coverage run since the cascade port came in is recorded here. For the
+properties of the port (those of ``kgl_cascade_cov`` and the three new ones of
+the controller) the Hit column therefore names the tests whose code drives
+the case, and says "not yet known" where only the traffic decides.
+``c_sync_accepted`` has changed its meaning, because with ENABLE set a sync is
+now accepted only while PEER_IDLE is set. Its tests were measured before that
+change on single chips with ENABLE clear, where both meanings agree.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 40 26
@@ -1190,6 +1479,9 @@ coverage run hit the property.
    * - ``kgl_ctrl_apb_cov.c_error_coinc_setting``
      - ``pslverr`` for an illegal ``COINC_DELAY`` or ``COINC_WINDOW``
      - ``kgl_top_reset``
+   * - ``kgl_ctrl_apb_cov.c_error_casc_slack``
+     - ``pslverr`` for a ``CASC_SLACK`` below 48
+     - ``kgl_ctrl_casc``, ``kgl_top_reset``
    * - ``kgl_ctrl_apb_cov.c_error_table_range``
      - ``pslverr`` for a ``TABLE_DATA`` access out of range
      - ``kgl_top_reset``
@@ -1200,8 +1492,17 @@ coverage run hit the property.
      - lane skew of 0, 1, 2 and 3 cycles against lane 0
      - ``kgl_top_static``, ``kgl_top_time``
    * - ``kgl_ctrl_cov.c_sync_accepted``
-     - sync accepted
-     - ``kgl_top_isolation``, ``kgl_top_reconfig`` and 2 more
+     - sync accepted (with ENABLE set, only while PEER_IDLE is set)
+     - ``kgl_top_isolation``, ``kgl_top_reconfig`` and 2 more, measured
+       before the change
+   * - ``kgl_ctrl_cov.c_sync_accepted_cascade``
+     - sync accepted with ENABLE set
+     - ``kgl_ctrl_casc``, every two-chip test but
+       ``kgl_top_cascade_disabled``
+   * - ``kgl_ctrl_cov.c_sync_ignored_peer_busy``
+     - sync ignored with ENABLE set and PEER_IDLE clear, the chip idle and
+       the run bit clear
+     - ``kgl_ctrl_casc``
    * - ``kgl_ctrl_cov.c_sync_ignored_in_run``
      - sync ignored in a run
      - ``kgl_top_time``
@@ -1339,6 +1640,43 @@ coverage run hit the property.
      - snapshot round due but held by a block in flight with 33 beats of
        deficit or more
      - ``kgl_top_list_shares``, ``kgl_top_snapshot``
+   * - ``kgl_cascade_cov.c_send_drop``
+     - single not sent because the send FIFO was full
+     - ``kgl_cascade_link``
+   * - ``kgl_cascade_cov.c_progress_passes_single``
+     - progress packet started while singles wait in the send FIFO
+     - ``kgl_cascade_link``
+   * - ``kgl_cascade_cov.c_split_set``
+     - SPLIT set
+     - ``kgl_cascade_link``, ``kgl_top_cascade_split``
+   * - ``kgl_cascade_cov.c_lost_run``
+     - gap of a lost run, opened with its count (a single dropped under
+       SPLIT opens none)
+     - ``kgl_cascade_link``
+   * - ``kgl_cascade_cov.c_receive_full``
+     - receive FIFO full (16 singles)
+     - ``kgl_cascade_link``
+   * - ``kgl_cascade_cov.c_late_drop``
+     - remote single dropped as late
+     - ``kgl_cascade_ring``, ``kgl_top_cascade_split``
+   * - ``kgl_cascade_cov.c_timeout``
+     - time-out while a remote progress is held, so F has passed ``Pr``
+     - ``kgl_cascade_ring``, ``kgl_top_cascade_stall``,
+       ``kgl_top_cascade_split``, ``kgl_top_cascade_late_multiple``
+   * - ``kgl_cascade_cov.c_gap_full_merge``
+     - new gap merged into the newest entry of a full gap table
+     - ``kgl_cascade_ring``
+   * - ``kgl_cascade_cov.c_gap_expiry``
+     - gap entry forgotten once the ring progress has passed its end plus
+       ``64*DELAY + 3*WINDOW``
+     - ``kgl_cascade_ring``
+   * - ``kgl_cascade_cov.c_equal_heads``
+     - hold FIFO and receive FIFO heads with equal times in the same stage 1
+       cycle
+     - ``kgl_cascade_ring``, ``kgl_top_cascade_union``
+   * - ``kgl_cascade_cov.c_hold_full``
+     - single offered by the merge while the hold FIFO is full
+     - not yet known
 
 
 Measured coverage
@@ -1500,7 +1838,9 @@ taken from the runs of ``make test``, and each planted fault builds only the
 configuration of its own test. ``make test`` now builds 15 times (4 top-level,
 3 lane and 8 unit configurations) where it built 30 times, ``make coverage``
 builds nothing where it built all 30 again, and ``make mutants`` still builds
-once per row that runs a test (26 rows) and runs 4 proofs.
+once per row that runs a test (26 rows) and runs 4 proofs. The cascade port
+adds three unit builds and three two-chip builds (4, 16 and 32 blocks per
+chip), which none of the times below includes.
 
 Coverage slows a top-level run by 1.25 to 1.8 times in CPU time (about 1.45
 for most tests, measured against the same runs without it). The runs of
@@ -1731,16 +2071,21 @@ R18). All 154 runs passed: seeds 3 and 4 of every test, seeds 3 to 6 of
 ``kgl_top_overload``, ``kgl_top_reconfig``, ``kgl_top_counters`` and
 ``kgl_top_backlog``. Each ran with ``make build/sim/<test>/seed<N>.pass``.
 
+No result of the cascade unit tests or of the two-chip tests is recorded here
+yet.
+
 Formal proofs
 -------------
 
 ``make formal`` runs every ``.sby`` file in ``dv/formal/`` with SymbiYosys
-and the Bitwuzla engine. Each proof wraps one unit in a small top module that
-releases reset after the first cycle, drives the inputs freely and watches
-the outputs with reference logic of its own: a reference queue, tags counted
-per class or per block, and owner bits for buffer entries. Settings that
-software writes (reservations, caps, token depths, quanta, the high-water
-mark) are free but fixed for the whole trace, so the solver tries every value.
+and the Bitwuzla engine, except ``kgl_cascade_late``, which runs ABC's
+``bmc3``. Each proof wraps one unit in a small top module that releases reset
+after the first cycle, drives the inputs freely and watches the outputs with
+reference logic of its own: a reference queue, tags counted per class or per
+block, owner bits for buffer entries, or the last single and the highest
+progress handed on. Settings that software writes (reservations, caps, token
+depths, quanta, the high-water mark) are free but fixed for the whole trace,
+so the solver tries every value.
 Yosys takes only one boolean expression per assertion, so every property is
 written over registers of the wrapper. The main properties are also
 concurrent assertions in the units' bound checkers (see the last table), so
@@ -1863,17 +2208,49 @@ a few minutes.
        cycle and restart the count
      - k-induction, 2
      - proved
+   * - ``kgl_cascade_ring_order``
+     - ``kgl_cascade_ring``, 16 blocks, ENABLE and position free,
+       ``CASC_SLACK`` 48, a receive FIFO of two singles
+     - the ring stream rises in (time, global block), and no single leaves
+       at or below the ring progress of its own cycle or any ring progress
+       handed over before
+     - bounded, 11
+     - passed
+   * - ``kgl_cascade_late``
+     - the same
+     - a remote single is dropped as late only at or below the F of the
+       stage 0 cycle that its decision used, and no remote single at or
+       below that F is handed on
+     - bounded, 20
+     - passed
 
 The results above come from one ``make formal`` with two jobs on a shared
 machine under heavy load (a load average near 27 on 8 cores). It took 16
 minutes of wall time and 13 minutes of processor time, of which the delayed
 window proof took 5.1 (12 minutes of wall time), the merge proof 2.3, the
-highest-energy proof 2.1 and the kill-all proof 1.7.
+highest-energy proof 2.1 and the kill-all proof 1.7. That run came before the
+cascade port. The coincidence proofs now drive the window with every block
+owned and no gap open, and no run of them since the change is recorded here.
 
-Every proof was also run on copies of its unit with a planted fault (a
-pointer that skips the wrap, a ready that ignores the count, a head that
-skips the RAM refill, a decision taken one beat early, a scheduler that
-ignores the urgent flag of the delayed queue, and others). Every copy failed
+The two cascade proofs are not part of that run. On the shared machine, the
+ring order proof reached its depth of 11 in 61 s and the late proof its depth
+of 20 in 36 s. Both drive ``kgl_cascade_ring`` from one harness that keeps
+the contracts of its sources. The local singles come in ring order with
+``P`` below the single on offer, the remote FIFO holds singles in the peer's
+order above ``Pr``, and the receive side's gaps last one cycle each. Every
+time starts within 8 samples of F and steps by up to 4 samples, which keeps
+the solver on small differences while the compares stay 54 bits wide, and
+the count starts so that F crosses the wrap of the time a few samples in. The
+proofs leave out a sync or a change of ENABLE after reset, the coincidence
+settings (window and delay are 0), the contents of the gap table, and a
+receive FIFO deeper than two singles. No run of them on a planted fault is
+recorded.
+
+Every proof of the units before the cascade port was also run on copies of
+its unit with a planted fault (a pointer that skips the wrap, a ready that
+ignores the count, a head that skips the RAM refill, a decision taken one
+beat early, a scheduler that ignores the urgent flag of the delayed queue,
+and others). Every copy failed
 its proof except one in the coincidence window, a pair list that never
 empties, which the proof does not catch within its 20 cycles. The policy
 proofs caught three more faults in ``kgl_coinc_window``: kill all that looks
@@ -1990,3 +2367,12 @@ The checkers carry these properties as concurrent assertions:
        packet carries the next accepted record, beat for beat),
        ``a_coinc_not_displaced``, ``a_singles_service_bound``,
        ``a_singles_take_waiting``, ``a_singles_take_work_conserving``
+   * - ``kgl_cascade_ring_chk``
+     - the ring order, no single at or below the ring progress, a ring
+       progress that never falls outside a restart or the rise of ENABLE,
+       a late drop only at or below the F of its stage 0 cycle and no remote
+       single handed on at or below it, besides the handshake, the hold FIFO
+       bounds and the rules of the receive FIFO pops and events
+   * - ``kgl_ring_order_chk`` (two-chip builds)
+     - ``a_stream_in_order`` and ``a_single_above_progress`` on the ring
+       stream at the input of ``kgl_coinc``

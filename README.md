@@ -8,8 +8,12 @@ time-ordered list-mode stream of singles and of prompt and delayed coincidences
 on a 64-bit AXI4-Stream port. Everything runs on one 450 MHz clock, and
 software reaches the registers over APB4.
 
-This is release 1.0. Every feature below is built and tested at the top
-level, and the measured results were taken on the release RTL.
+Release 1.0 is commit 00003fc. Every feature of that release is built and
+tested at the top level, and the measured results below were taken on its RTL
+unless a row names a later commit. The main branch has since added the cascade
+port, the first item of the later work, which changes the layout of prompt and
+delayed records (six-bit global blocks, see `doc/interface.rst`); its state is
+given under Features and Known issues.
 
 ```
   lane b (x NUM_BLOCKS)
@@ -17,8 +21,9 @@ level, and the measured results were taken on the release RTL.
  | ingress -> mwd -> shaper -> cft -> hitdet --snapshots--+------------------+
  +-----------------------------------|---------------------+                  |
                                      v hits                                   v
-   blockbuild (round robin) -> admit -> merge -> coinc -> egress -> AXI4-Stream
-                                           \------ singles list ---^
+   blockbuild (round robin) -> admit -> merge -> cascade -> coinc -> egress -> AXI4-Stream
+                                           |        ^ v other chip       ^
+                                           \------ singles list --------/
    ctrl: APB4, shadow and active settings, counters, time base, sync, frames
 ```
 
@@ -69,6 +74,16 @@ level, and the measured results were taken on the release RTL.
 - Between two accepted syncs the merged stream never goes back in time.
   Every admitted single is delivered or counted and never duplicated, and
   every qualifying pair is reported exactly once under the chosen policy.
+- A cascade port (64-bit AXI4-Stream out and in) that joins two chips into
+  one ring of 2 x `NUM_BLOCKS` blocks. Each chip sends every released single
+  with a sequence number and a CRC-16, merges the other chip's singles with
+  its own in ring order behind a hold FIFO and a time-out of `CASC_SLACK`
+  samples, finds the pairs of the whole ring and reports those whose first
+  single is its own. Lost, late and damaged packets are counted exactly, and
+  under kill all and highest energy a candidate whose span meets a gap in the
+  chip's view of the other chip is withheld and counted in `CASC_PAIR_LOST`.
+  A settings digest and a time check in every progress packet set
+  `CASC_STATUS.SPLIT` when the two chips disagree.
 - The four targets of the requirements: CFT time error within 1/32 sample
   RMS and energy within 0.5%, 8 M singles/s with pile-up rejection the only
   loss, snapshot shares within 5% of the weights, and a block flooded at
@@ -78,8 +93,10 @@ level, and the measured results were taken on the release RTL.
 The ports, registers, formats and rules are specified in `doc/interface.rst`,
 the microarchitecture in `doc/design.rst`, the design review in
 `doc/design_review.rst`, the tests in `doc/test_plan.rst` and the synthesis
-results in `doc/timing.rst`. The cascade port, specified ahead of its RTL,
-is in `doc/cascade.rst`. The C register header is
+results in `doc/timing.rst`. The cascade port is specified in
+`doc/interface.rst` and designed in `doc/design_cascade.rst`, and
+`doc/cascade.rst` gives the model checking of its exchange. The C register
+header is
 `sw/include/kgl_regs.h`.
 
 ## Layout
@@ -103,7 +120,7 @@ SciPy. The Yosys elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOM
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every unit and on `kgl_top` in the default build and four corners of the parameter sweep, and `verible-verilog-format --verify` on every file of `rtl/` |
-| `make test` | wrapper, merge and coincidence unit tests, the lane tests, the top-level tests on seeds 1 and 2 (the snapshot and isolation tests on seed 1), the C model and generator self-tests, and the target 1 measurement |
+| `make test` | wrapper, merge, coincidence, cascade and control unit tests, the lane tests, the top-level tests on seeds 1 and 2 (the snapshot and isolation tests on seed 1), the two-chip cascade tests of `dv/ring/` on seeds 1 and 2, the C model and generator self-tests, and the target 1 measurement |
 | `make elab` | Yosys elaboration of every unit and of `kgl_top` with latch, loop and driver checks |
 | `make target1` | target 1 on the lane against the NumPy/SciPy model |
 | `make targets` | target 2 at full length (10,000 singles, two seeds, 10 Gb/s and throttled link) |
@@ -222,10 +239,23 @@ built yet.
   hold the merge depends on the traffic, and on seed 4 (not in the suite) it
   comes only after the apply, so the singles are held by the merge horizon
   alone. No port shows the hold, so the test does not check it.
-- The cascade port, the first item of the requirements' later work, is
-  specified in `doc/cascade.rst` and its exchange is model-checked (`make
-  model`), but it has no RTL, C model or tests yet, and the chip has no
-  cascade port.
+- The cascade port is built, with its unit tests, proofs, planted faults
+  and ten two-chip tests, but its work is not finished. Not done: `make
+  synth-unit` of `kgl_cascade` at 32 blocks and of the final `kgl_coinc` at
+  32 blocks (its 64-block ring), `make synth` of the full chip with the port,
+  and a layout of `kgl_cascade` and of the changed `kgl_coinc`. The nine
+  cases of the cascade model checking run as directed cases of the unit
+  tests `kgl_cascade_ring` and `kgl_cascade_link`, not as top-level tests of
+  their own. No test floods a block on a chip of the ring while the peer
+  stalls at the largest slack (review row C4). The C model does not predict
+  gaps, so the two-chip tests check withheld pairs against a bound (missing
+  records at most `CASC_PAIR_LOST` plus twice the late and lost singles)
+  rather than exactly. In `kgl_top_cascade_late_multiple` the chip at
+  position 1 owns no kill-all record, and no top-level run sends a remote
+  single late while it waits in the receive FIFO (case 6).
+- A restart whose START progress packets are all lost on the link is counted
+  as a run of up to 65,535 lost singles, as the interface specification
+  states.
 - No test makes `LATE_DROP` count, because no legal setting makes a single
   late. `kgl_top_late` and `kgl_top_holdoff32` check that it stays 0 on the
   longest paths, and `kgl_admit_chk` asserts that it never counts.
