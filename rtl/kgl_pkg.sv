@@ -344,7 +344,8 @@ package kgl_pkg;
   endfunction
 
   // Check code of a two-beat cascade packet over the header and bits 47:0 of the last beat
-  function automatic logic [15:0] casc_crc16_packet(input logic [63:0] header, input logic [47:0] last);
+  function automatic logic [15:0] casc_crc16_packet(input logic [63:0] header,
+                                                    input logic [47:0] last);
     logic [15:0] next;
     next = CASC_CRC_INIT;
     for (int bit_index = 63; bit_index >= 0; bit_index--) begin
