@@ -836,7 +836,26 @@ column.
      - 31,326
      - 0
      - 612.0
+   * - ``kgl_coinc``
+     - fcf9fe0
+     - 339,567
+     - 43,447.7
+     - 39,797
+     - 4
+     - 351.2
+   * - ``kgl_cascade``
+     - d3b365b
+     - 36,643
+     - 5,464.3
+     - 5,690
+     - 2
+     - 134.5
 
+The ``kgl_coinc`` row of fcf9fe0 runs on the ring of 32 blocks with the gap
+rule, and its worst path is an input path (``casc_coinc_progress[0]`` into the
+delayed window's input skid). The worst path of ``kgl_cascade`` is an input
+path as well, from the time base port ``ctrl_casc_time_count`` to the
+registered split horizon of the receive side (18 cells).
 The ``kgl_coinc`` row of c56f52e has the delay line written as an original
 leaves the two-way merge, and its worst path is an input path
 (``merge_coinc_progress[52]`` through the copy-due compare to the input skid
@@ -900,7 +919,11 @@ The merge tree, the coincidence compare against every live window entry,
 the egress block scheduling and the counter banks grow with the block
 count, so we also time those units at 32 blocks. Each row was measured by
 ``make synth-unit KGL_UNIT=<unit> SYN_UNIT_BLOCKS=32``, and ``kgl_admit``
-with ``SYN_MERGE_DEPTH=512`` as well.
+with ``SYN_MERGE_DEPTH=512`` as well. With the cascade port ``kgl_coinc`` of
+the 32-block build holds a ring of 64 blocks. It was run at 32 blocks only on
+a revision before its final gap table, which was never committed (709,699
+cells, 82,636 flops, +345.4 ps, worst path in the delayed window's policy
+evaluation), so the committed ``kgl_coinc`` has no 32-block row yet.
 
 .. list-table::
    :header-rows: 1
@@ -947,6 +970,13 @@ with ``SYN_MERGE_DEPTH=512`` as well.
      - 2,529
      - 10
      - 413.9
+   * - ``kgl_cascade``
+     - d3b365b
+     - 37,009
+     - 5,493.9
+     - 5,690
+     - 2
+     - 53.4
    * - ``kgl_ctrl``
      - 2ce43ae
      - 325,745

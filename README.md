@@ -176,8 +176,8 @@ names an earlier commit.
 | loss counters made to count by a top-level test against the model | every one | every per-block and coincidence loss counter except `LATE_DROP`, which no legal setting can make count (`kgl_top_late` checks it stays 0 and `kgl_admit_chk` asserts it) | `make test` |
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 33 rows (3 drawn on the new block schedulers): 29 caught, 4 proved equivalent, 0 survive, 0 not run, none waived, on commit dd40354 | `make mutants` |
 | `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | aim of 30 minutes | passed in 68.6 minutes on commit dd40354, beside the detailed routing of two unit layouts: lint 97 clean, test 124 passed and 0 failed, elab 39 clean, formal 16 of 16, coverage 99.6% of lines and 99.1% of branches with 62 of 62 cover points, mutants 29 killed and 4 proved equivalent. The CI run of commit e753b7b, before this release's new tests, took 32.6 minutes on a quiet machine. The later commits change documents and add the `make model` target only | `.ci/run` |
-| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before later changes of `kgl_ctrl`, `kgl_lane` and `kgl_coinc`. On RTL equal to the current one: `kgl_coinc` at 16 blocks +415.3 ps, `kgl_ctrl` at 16 blocks +612.0 ps, the lane at 16 bits +500.6 ps (49,895 cells, commit e6ef8eb), `kgl_egress` at 32 blocks +413.9 ps (commit 7ecc618). See `doc/timing.rst` | `make synth-unit` |
-| worst setup slack at the slow corner, full chip | not negative | +396.8 ps, no failing endpoint, 1,179,360 cells, on commit 7ecc618 | `make synth` |
+| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before later changes of `kgl_ctrl`, `kgl_lane` and `kgl_coinc`. On RTL equal to the current one: `kgl_coinc` at 16 blocks +415.3 ps, `kgl_ctrl` at 16 blocks +612.0 ps, the lane at 16 bits +500.6 ps (49,895 cells, commit e6ef8eb), `kgl_egress` at 32 blocks +413.9 ps (commit 7ecc618). With the cascade port: `kgl_cascade` +134.5 ps at 16 blocks and +53.4 ps at 32 (commit d3b365b), `kgl_coinc` at 16 blocks +351.2 ps (commit fcf9fe0); the committed `kgl_coinc` was not run at 32 blocks. See `doc/timing.rst` | `make synth-unit` |
+| worst setup slack at the slow corner, full chip | not negative | +396.8 ps, no failing endpoint, 1,179,360 cells, on commit 7ecc618 (release 1.0, before the cascade port; not run with the port) | `make synth` |
 | routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge` (commit e753b7b, 12,836 cells): all, 0, WC +407.7 / +36.5 ps, BC +895.4 / +23.2 ps. `kgl_admit` (commit f098847, 18,923 cells): all, 0, WC +184.8 / +45.7 ps, BC +769.0 / +20.4 ps. `kgl_egress` (commit 7ecc618, 26,878 cells): all, 0, WC +397.7 / +30.1 ps, BC +836.2 / +16.7 ps. `kgl_blockbuild` (commit f098847, 31,458 cells): all, 0, WC +111.7 / +26.4 ps, BC +283.4 / +20.7 ps. `kgl_lane` (commit e753b7b, 46,079 cells): all, 0, WC +273.1 / +27.8 ps, BC +787.8 / +14.5 ps. `kgl_ctrl` (commit a0f9315, 57,636 cells): all, 0, WC +534.9 / +26.3 ps, BC +884.0 / +19.6 ps. `kgl_coinc` (commit 05737af, 50,771 cells): all, 0, WC +187.9 / +24.7 ps, BC +744.3 / +21.4 ps. The RTL of all seven units is the release's, and every run used the shipped `syn/config.mk` | `make pnr` |
 | routed units of the row above started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it, for each of the seven layouts of that row | `make pnr-reset` |
 | synthesized netlists of the seven units at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every control output known after reset | 7 of 7 pass, on commit 6ec8af6 | `make pnr-reset PNR_DIR=build/syn PNR_RESET_STEM=1_2_yosys` |
