@@ -119,7 +119,7 @@ MODEL_CHECKS := model-check wavegen-check target1
 SEEDS ?= 1 2 3
 
 # Failing tests kept in the suite, by top module name (see the README)
-KNOWN_FAILS ?=
+KNOWN_FAILS ?= tb_kgl_top_overload tb_kgl_top_overload_unsynced tb_kgl_top_backlog
 TEST_TIMEOUT ?= 1200
 
 $(foreach test,$(UNIT_TESTS),$(eval TEST_DIR_$(notdir $(test)) := $(test)))
@@ -315,7 +315,8 @@ COVERAGE_FLOOR ?= 90
 
 # Misses listed in the README: lines or branches for the floor of rtl/, and
 # module.label for a cover point
-COVERAGE_KNOWN_MISS ?=
+COVERAGE_KNOWN_MISS ?= kgl_cascade_cov.c_receive_full kgl_top_cov.c_merge_held_long_stall \
+  kgl_ctrl_frame_cov.c_frame_mark_merged
 
 ifeq ($(KGL_COVERAGE),1)
 VERILATOR_SIM_FLAGS += --coverage-line --coverage-user

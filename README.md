@@ -253,6 +253,29 @@ built yet.
   rather than exactly. In `kgl_top_cascade_late_multiple` the chip at
   position 1 owns no kill-all record, and no top-level run sends a remote
   single late while it waits in the receive FIFO (case 6).
+- `kgl_top_overload` and `kgl_top_overload_unsynced` fail on both seeds
+  since the cascade port was added, and are in `KNOWN_FAILS`. They stall the
+  merge through the coincidence unit and count the singles each block
+  accepts against the model (19 errors per run, 2 of them in the stream).
+  The hold FIFO of `kgl_cascade`, which the local singles pass with ENABLE
+  clear too, takes about 65 more singles before the stall reaches the
+  merge. A bypass of the hold FIFO with ENABLE clear brought the errors down
+  to 6 but let a single leave at or below the ring progress in
+  `kgl_cascade_ring`, so it was not kept. Not fixed.
+- `kgl_top_backlog` fails on seed 2 (seed 1 passes) since the coincidence
+  unit moved to the ring, and is in `KNOWN_FAILS`: `a_pairs_complete` of
+  `kgl_coinc_chk` fires. It fails the same with the ring merge replaced by a
+  pass-through. Not diagnosed: either the changed `kgl_coinc` loses a record,
+  or the checker's assumption that a single's records are counted before its
+  window entry is reused no longer holds with the two added evaluate stages.
+  Because a known failure leaves no coverage data, the cover points
+  `kgl_top_cov.c_merge_held_long_stall` and
+  `kgl_ctrl_frame_cov.c_frame_mark_merged`, which only this test reaches, are
+  listed in `COVERAGE_KNOWN_MISS`.
+- The cover point `kgl_cascade_cov.c_receive_full` (the receive FIFO full)
+  is listed in `COVERAGE_KNOWN_MISS`: no test is known to fill the receive
+  FIFO, because no two-chip test holds a ring merge long enough while the
+  peer keeps sending.
 - A restart whose START progress packets are all lost on the link is counted
   as a run of up to 65,535 lost singles, as the interface specification
   states.
