@@ -257,9 +257,9 @@ built yet.
   since the cascade port was added, and are in `KNOWN_FAILS`. They stall the
   merge through the coincidence unit and count the singles each block
   accepts against the model (19 errors per run, 2 of them in the stream).
-  The hold FIFO of `kgl_cascade`, which the local singles pass with ENABLE
-  clear too, takes about 65 more singles before the stall reaches the
-  merge. A bypass of the hold FIFO with ENABLE clear brought the errors down
+  The likely cause, not shown, is the hold FIFO of `kgl_cascade`, which the
+  local singles pass with ENABLE clear too and which takes up to 65 singles
+  before the stall reaches the merge. A bypass of the hold FIFO with ENABLE clear brought the errors down
   to 6 but let a single leave at or below the ring progress in
   `kgl_cascade_ring`, so it was not kept. Not fixed.
 - `kgl_top_backlog` fails on seed 2 (seed 1 passes) since the coincidence
