@@ -136,34 +136,39 @@ module kgl_ctrl_regs
       energy_shift_q <= '0;
       high_water_q <= 7'd48;
       quantum_shadow_q <= QUANTUM_RESET;
-    end else if (apb_regs_write) begin
-      unique case (apb_regs_word)
-        WORD_CTRL: begin
-          run_q <= apb_regs_wdata[0];
-          singles_q <= apb_regs_wdata[1];
-          snapshot_q <= apb_regs_wdata[2];
-        end
-        WORD_SYNC_VALUE_LO: sync_value_q[31:0] <= apb_regs_wdata;
-        WORD_SYNC_VALUE_HI: sync_value_q[47:32] <= apb_regs_wdata[15:0];
-        WORD_FRAME_PERIOD: frame_period_q <= apb_regs_wdata;
-        WORD_COINC_WINDOW: coinc_q.window <= apb_regs_wdata[7:0];
-        WORD_COINC_DELAY: coinc_q.delay <= apb_regs_wdata[10:0];
-        WORD_COINC_POLICY: begin
-          coinc_q.policy <= kgl_policy_e'(apb_regs_wdata[1:0]);
-          coinc_q.prompt_enable <= apb_regs_wdata[4];
-          coinc_q.delayed_enable <= apb_regs_wdata[5];
-        end
-        WORD_ENERGY_WINDOW: begin
-          coinc_q.energy_low  <= apb_regs_wdata[15:0];
-          coinc_q.energy_high <= apb_regs_wdata[31:16];
-        end
-        WORD_ENERGY_SHIFT: energy_shift_q <= apb_regs_wdata[3:0];
-        WORD_HIGH_WATER: high_water_q <= apb_regs_wdata[6:0];
-        WORD_QUANTUM, WORD_QUANTUM + 9'd1, WORD_QUANTUM + 9'd2, WORD_QUANTUM + 9'd3: begin
-          quantum_shadow_q[quantum_index] <= apb_regs_wdata[15:0];
-        end
-        default: ;
-      endcase
+    end else begin
+      // The ring fields are formed in kgl_ctrl from CASC_CTRL
+      coinc_q.ring_enable   <= 1'b0;
+      coinc_q.ring_position <= 1'b0;
+      if (apb_regs_write) begin
+        unique case (apb_regs_word)
+          WORD_CTRL: begin
+            run_q <= apb_regs_wdata[0];
+            singles_q <= apb_regs_wdata[1];
+            snapshot_q <= apb_regs_wdata[2];
+          end
+          WORD_SYNC_VALUE_LO: sync_value_q[31:0] <= apb_regs_wdata;
+          WORD_SYNC_VALUE_HI: sync_value_q[47:32] <= apb_regs_wdata[15:0];
+          WORD_FRAME_PERIOD: frame_period_q <= apb_regs_wdata;
+          WORD_COINC_WINDOW: coinc_q.window <= apb_regs_wdata[7:0];
+          WORD_COINC_DELAY: coinc_q.delay <= apb_regs_wdata[10:0];
+          WORD_COINC_POLICY: begin
+            coinc_q.policy <= kgl_policy_e'(apb_regs_wdata[1:0]);
+            coinc_q.prompt_enable <= apb_regs_wdata[4];
+            coinc_q.delayed_enable <= apb_regs_wdata[5];
+          end
+          WORD_ENERGY_WINDOW: begin
+            coinc_q.energy_low  <= apb_regs_wdata[15:0];
+            coinc_q.energy_high <= apb_regs_wdata[31:16];
+          end
+          WORD_ENERGY_SHIFT: energy_shift_q <= apb_regs_wdata[3:0];
+          WORD_HIGH_WATER: high_water_q <= apb_regs_wdata[6:0];
+          WORD_QUANTUM, WORD_QUANTUM + 9'd1, WORD_QUANTUM + 9'd2, WORD_QUANTUM + 9'd3: begin
+            quantum_shadow_q[quantum_index] <= apb_regs_wdata[15:0];
+          end
+          default: ;
+        endcase
+      end
     end
   end
 
