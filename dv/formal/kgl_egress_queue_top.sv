@@ -114,7 +114,7 @@ module kgl_egress_queue_top
   a_record_in_order :
   assert property (@(posedge clk) !rst_n || !read_done_q ||
       ((record_beats[0][63:60] == PACKET_PROMPT) && (record_beats[0][59:52] == 8'd3) &&
-      (record_beats[0][29:26] == read_tag_q) && (record_beats[1][59:56] == read_tag_q) &&
+      (record_beats[0][27:24] == read_tag_q) && (record_beats[1][59:56] == read_tag_q) &&
       (record_beats[2][27:24] == read_tag_q)));
 
   // Pending and urgent follow the records held
