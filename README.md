@@ -241,8 +241,8 @@ built yet.
   alone. No port shows the hold, so the test does not check it.
 - The cascade port is built, with its unit tests, proofs, planted faults
   and ten two-chip tests, but its work is not finished. Not done: `make
-  synth-unit` of `kgl_cascade` at 32 blocks and of the final `kgl_coinc` at
-  32 blocks (its 64-block ring), `make synth` of the full chip with the port,
+  synth-unit` of the committed `kgl_coinc` at 32 blocks (its 64-block ring),
+  `make synth` of the full chip with the port,
   and a layout of `kgl_cascade` and of the changed `kgl_coinc`. The nine
   cases of the cascade model checking run as directed cases of the unit
   tests `kgl_cascade_ring` and `kgl_cascade_link`, not as top-level tests of
