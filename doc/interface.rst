@@ -316,7 +316,7 @@ Each block has one state: disabled, unlocked, idle, busy, drain or settle.
 Every arrival of an enabled, locked block while ``CTRL.RUN`` is set has
 exactly one outcome, taken in this order:
 
-#. busy, with no commit taken: a *pile-up arrival*. It counts one in ``PILEUP`` and marks the open
+#. busy: a *pile-up arrival*. It counts one in ``PILEUP`` and marks the open
    hit as piled up.
 #. drain or settle: a *drain loss*, counted in ``DRAIN_LOSS``.
 #. idle with the protection interval running: a pile-up arrival, counted in
@@ -331,7 +331,7 @@ hit that is open when the run bit clears completes normally.
 
 The protection interval restarts at every arrival, whatever its outcome and
 whether or not ``CTRL.RUN`` is set. A clear does not end it. It runs for the ``m + d`` instants after
-the arrival. An arrival at ``n`` is therefore protected when an earlier
+the arrival, with ``m`` and ``d`` of the settings that decided the arrival. An arrival at ``n`` is therefore protected when an earlier
 arrival happened at ``n'`` with ``n - n' <= m + d``. We added it because a
 pulse late in one hit's busy time still has an MWD response when the next hit
 opens, and without it that hit would carry both energies unflagged.
@@ -638,7 +638,8 @@ the progress passes its time plus ``2*WINDOW``, when every pair it can be part
 of is decided. A single that
 finds its block's entry still alive, that is a single of the block that entered
 the array at most ``2*WINDOW`` earlier, counts one in ``WINDOW_OVERFLOWS`` and
-takes part in no pair. A single outside the energy window does not enter the
+takes part in no pair. Each refusal counts, so a single can count up to three
+times with both windows on. A single outside the energy window does not enter the
 array, so it neither takes its block's entry nor counts an overflow. An overflow needs two
 singles of one block at most ``2*WINDOW`` (510/64 sample) apart. Their
 arrivals are at least 24 instants apart, and the walk and fine offsets at
@@ -961,7 +962,8 @@ Ports
 Both are AXI4-Stream on ``clk``. The serializer and deserializer between the
 chips are testbench models. The board link carries the beats in order. It may
 delay or stall them and corrupt bits, but it never reorders or duplicates a
-beat. While reset is asserted ``m_casc_tvalid`` and ``s_casc_tready`` are low.
+beat. ``m_casc_tvalid`` and ``s_casc_tready`` are low while reset is asserted
+and in the first cycle after reset.
 
 Cascade registers
 ^^^^^^^^^^^^^^^^^
@@ -1416,6 +1418,7 @@ An access completes with ``pslverr`` and changes nothing when:
 * it writes ``CASC_SLACK`` with bits 7:0 below 48,
 * it reaches ``TABLE_DATA`` with a table, block or index out of range.
 
+Bits outside the listed fields are not stored and read as 0.
 ``apb_prdata`` is 0 in the cycle in which a write, or any access with
 ``pslverr``, completes. A write takes effect at the end of the cycle in which
 it completes, so the register holds the new value from the next cycle on.
@@ -1483,7 +1486,7 @@ Cascade port. Every other global offset below 0x800 is unmapped.
      - FRAME_PERIOD
      - RW
      - 0
-     - sample instants per frame, 0 for no frame marks
+     - 31:0 sample instants per frame, 0 for no frame marks
    * - 0x024
      - FRAME_NUMBER
      - RO
@@ -1493,7 +1496,8 @@ Cascade port. Every other global offset below 0x800 is unmapped.
      - COMMIT
      - W1S
      - 0
-     - bit ``b`` commits block ``b``; a read shows pending commits
+     - bit ``b`` commits block ``b``; a read shows pending commits; bits of
+       blocks at or above ``NUM_BLOCKS`` are ignored
    * - 0x030
      - COINC_WINDOW
      - RS
@@ -1526,22 +1530,22 @@ Cascade port. Every other global offset below 0x800 is unmapped.
      - 6:0 coincidence queue high-water mark, records
    * - 0x050
      - QUANTUM_PROMPT
-     - SH
+     - SF
      - 96
      - 15:0 beats
    * - 0x054
      - QUANTUM_DELAYED
-     - SH
+     - SF
      - 96
      - 15:0 beats
    * - 0x058
      - QUANTUM_SINGLES
-     - SH
+     - SF
      - 64
      - 15:0 beats
    * - 0x05C
      - QUANTUM_SNAPSHOT
-     - SH
+     - SF
      - 64
      - 15:0 beats
    * - 0x060
@@ -1559,7 +1563,7 @@ Cascade port. Every other global offset below 0x800 is unmapped.
      - PAIR_MAP_i
      - RS
      - all ones
-     - bit ``j`` allows blocks ``i`` and ``j`` together
+     - 31:0, bit ``j`` allows blocks ``i`` and ``j`` together
    * - 0x100
      - PROMPTS
      - RO
@@ -1579,7 +1583,7 @@ Cascade port. Every other global offset below 0x800 is unmapped.
      - WINDOW_OVERFLOWS
      - RO
      - 0
-     - singles refused by a window array
+     - refusals by a window array
    * - 0x110
      - DELAY_LINE_DROPS
      - RO
@@ -1712,8 +1716,9 @@ that disables the block. A tag error alone leaves it as it is.
 
 The reset value of ``BUFFER`` has ``CAP`` = ``MERGE_DEPTH`` and
 ``RESERVED`` = ``MERGE_DEPTH / (2*NUM_BLOCKS)``. Window fields outside their legal range are clamped when applied (``m1``,
-``m2`` and ``L`` to 2..32, ``d`` to 1..8, ``B`` to 0..7, and ``PRE + POST`` to
-1..32 by cutting ``POST``).
+``m2`` and ``L`` to 2..32, ``d`` to 1..8, ``B`` to 0..7,
+``PRE`` to 32, then ``POST`` so that ``PRE + POST`` is at most 32, and
+``POST`` to 1 when both are 0).
 
 Per-block counters, 32 bits, read only, wrapping, cleared only by reset:
 
