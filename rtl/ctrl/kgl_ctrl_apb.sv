@@ -47,7 +47,6 @@ module kgl_ctrl_apb
 
     // Walk tables in the lanes
     output logic [NUM_BLOCKS-1:0] ctrl_lane_walk_write,
-    output logic [4:0] ctrl_lane_walk_index,
     output logic [WALK_W-1:0] ctrl_lane_walk_data,
 
     // Position and calibration tables in the block builder
@@ -393,12 +392,34 @@ module kgl_ctrl_apb
   assign apb_blocks_index = block_index;
   assign apb_blocks_write = commit && write_q && !global_s2_q;
 
-  for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_walk
-    assign ctrl_lane_walk_write[block] = commit && write_q && table_data_q &&
-        regs_apb_table_select == TABLE_WALK && regs_apb_table_block == BLOCK_W'(block);
+  // Walk writes
+  logic [NUM_BLOCKS-1:0] walk_write_q;
+  logic [WALK_W-1:0] walk_data_q;
+
+  // Each block's strobe is a flop of its own, set in the check cycle for the
+  // completion cycle, and the data and index come from flops without reset.
+  // An asserting reset can then only drop the write, never raise one or move
+  // it to another entry, which matters because the walk array is not reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_write_q <= '0;
+    end else begin
+      for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+        walk_write_q[block] <= state_q == ACCESS_CHECK && !static_error && write_q &&
+            table_data_s2_q && regs_apb_table_select == TABLE_WALK &&
+            regs_apb_table_block == BLOCK_W'(block);
+      end
+    end
   end
-  assign ctrl_lane_walk_index = regs_apb_table_index[4:0];
-  assign ctrl_lane_walk_data = wdata_q[WALK_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (state_q == ACCESS_CHECK) begin
+      walk_data_q <= wdata_q[WALK_W-1:0];
+    end
+  end
+
+  assign ctrl_lane_walk_write = walk_write_q;
+  assign ctrl_lane_walk_data = walk_data_q;
 
   assign ctrl_build_table_valid = table_valid_q;
   assign ctrl_build_table_req = table_req_q;

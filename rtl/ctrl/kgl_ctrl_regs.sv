@@ -45,6 +45,7 @@ module kgl_ctrl_regs
     output kgl_table_e regs_table_select,
     output logic [BLOCK_W-1:0] regs_table_block,
     output logic [TABLE_INDEX_W-1:0] regs_table_index,
+    output logic [4:0] regs_lane_walk_index,
     output logic [NUM_BLOCKS-1:0] regs_blocks_commit_set
 );
 
@@ -106,6 +107,8 @@ module kgl_ctrl_regs
   kgl_table_e table_select_q;
   logic [BLOCK_W-1:0] table_block_q;
   logic [TABLE_INDEX_W-1:0] table_index_q;
+  logic [TABLE_INDEX_W-1:0] table_index_next;
+  logic [4:0] walk_index_q;
   logic [NUM_BLOCKS-1:0][31:0] pair_map_q;
 
   logic [4:0] pair_index;
@@ -173,18 +176,34 @@ module kgl_ctrl_regs
   end
 
   // Table address, stepped after every TABLE_DATA access
+  always_comb begin
+    table_index_next = table_index_q;
+    if (apb_regs_write && apb_regs_word == WORD_TABLE_ADDR) begin
+      table_index_next = apb_regs_wdata[11:0];
+    end else if (apb_regs_table_step) begin
+      table_index_next = table_index_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_select_q <= TABLE_WALK;
       table_block_q  <= '0;
       table_index_q  <= '0;
-    end else if (apb_regs_write && apb_regs_word == WORD_TABLE_ADDR) begin
-      table_select_q <= kgl_table_e'(apb_regs_wdata[25:24]);
-      table_block_q  <= apb_regs_wdata[20:16];
-      table_index_q  <= apb_regs_wdata[11:0];
-    end else if (apb_regs_table_step) begin
-      table_index_q <= table_index_q + 1'b1;
+    end else begin
+      if (apb_regs_write && apb_regs_word == WORD_TABLE_ADDR) begin
+        table_select_q <= kgl_table_e'(apb_regs_wdata[25:24]);
+        table_block_q  <= apb_regs_wdata[20:16];
+      end
+      table_index_q <= table_index_next;
     end
+  end
+
+  // The walk tables take their index from a copy without reset, so that an
+  // asserting reset cannot move a walk write to entry 0. The copy follows the
+  // index in every cycle and equals it from the first cycle after reset.
+  always_ff @(posedge clk) begin
+    walk_index_q <= table_index_next[4:0];
   end
 
   for (genvar row = 0; row < NUM_BLOCKS; row++) begin : g_pair_row
@@ -326,5 +345,6 @@ module kgl_ctrl_regs
   assign regs_table_select = table_select_q;
   assign regs_table_block = table_block_q;
   assign regs_table_index = table_index_q;
+  assign regs_lane_walk_index = walk_index_q;
 
 endmodule
