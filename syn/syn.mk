@@ -194,6 +194,7 @@ RESET_PAYLOAD_kgl_merge := merge_coinc_single merge_egress_single
 RESET_PAYLOAD_kgl_admit := admit_merge_head admit_ctrl_event[7:0]
 RESET_PAYLOAD_kgl_blockbuild := build_admit_single build_ctrl_event[7:0] build_ctrl_table_data
 RESET_PAYLOAD_kgl_lane := lane_build_hit lane_ctrl_walk_data lane_egress_snap_desc[51:0] lane_egress_snap_data
+RESET_PAYLOAD_kgl_ctrl := ctrl_lane_walk_data
 RESET_HIGH_kgl_egress := m_axis_tready
 RESET_HIGH_kgl_coinc := egress_coinc_prompt_ready egress_coinc_delayed_ready
 RESET_PAYLOAD_kgl_coinc := coinc_egress_prompt coinc_egress_delayed

@@ -51,7 +51,6 @@ module kgl_ctrl_apb_m05_miter
     logic [BLOCK_W-1:0] blocks_index;
     logic blocks_write;
     logic [NUM_BLOCKS-1:0] walk_write;
-    logic [4:0] walk_index;
     logic [WALK_W-1:0] walk_data;
     logic table_valid;
     kgl_table_req_t table_req;
@@ -93,7 +92,6 @@ module kgl_ctrl_apb_m05_miter
       .regs_apb_table_block  (regs_apb_table_block),
       .regs_apb_table_index  (regs_apb_table_index),
       .ctrl_lane_walk_write  (gold.walk_write),
-      .ctrl_lane_walk_index  (gold.walk_index),
       .ctrl_lane_walk_data   (gold.walk_data),
       .ctrl_build_table_valid(gold.table_valid),
       .ctrl_build_table_req  (gold.table_req),
@@ -134,7 +132,6 @@ module kgl_ctrl_apb_m05_miter
       .regs_apb_table_block  (regs_apb_table_block),
       .regs_apb_table_index  (regs_apb_table_index),
       .ctrl_lane_walk_write  (gate.walk_write),
-      .ctrl_lane_walk_index  (gate.walk_index),
       .ctrl_lane_walk_data   (gate.walk_data),
       .ctrl_build_table_valid(gate.table_valid),
       .ctrl_build_table_req  (gate.table_req),
@@ -142,7 +139,12 @@ module kgl_ctrl_apb_m05_miter
       .build_ctrl_table_data (build_ctrl_table_data)
   );
 
-  // Every register here is reset, so no initial state needs tying
+  // The walk write data is the only register without reset
+  always_comb begin
+    if (!started_q) begin
+      assume (u_gold.walk_data_q == u_gate.walk_data_q);
+    end
+  end
 
   // Outputs
   assert property (@(posedge clk) gold == gate);
@@ -168,6 +170,8 @@ module kgl_ctrl_apb_m05_miter
   assert property (@(posedge clk) u_gold.prdata_q == u_gate.prdata_q);
   assert property (@(posedge clk) u_gold.table_valid_q == u_gate.table_valid_q);
   assert property (@(posedge clk) u_gold.table_req_q == u_gate.table_req_q);
+  assert property (@(posedge clk) u_gold.walk_write_q == u_gate.walk_write_q);
+  assert property (@(posedge clk) u_gold.walk_data_q == u_gate.walk_data_q);
 
   // The run-static write flags agree from the first check cycle after a
   // reset, and before it no access has completed or is completing
