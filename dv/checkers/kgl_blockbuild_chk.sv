@@ -16,6 +16,10 @@ module kgl_blockbuild_chk
     input logic ctrl_build_table_valid,
     input kgl_table_req_t ctrl_build_table_req,
     input logic build_ctrl_table_done,
+    input logic [NUM_BLOCKS-1:0] tables_position_write,
+    input logic [NUM_BLOCKS-1:0] tables_position_lookup,
+    input logic [NUM_BLOCKS-1:0] tables_calibration_write,
+    input logic [NUM_BLOCKS-1:0] tables_calibration_lookup,
 
     input logic build_admit_single_valid,
     input kgl_single_t build_admit_single,
@@ -117,5 +121,12 @@ module kgl_blockbuild_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !build_ctrl_table_done || ctrl_build_table_valid)
   else $error("table done without a request");
+
+  // A table write is decided a cycle ahead and must never meet a lookup
+  table_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tables_position_write & tables_position_lookup) == '0 &&
+      (tables_calibration_write & tables_calibration_lookup) == '0)
+  else $error("table write in a lookup cycle of its block");
 
 endmodule

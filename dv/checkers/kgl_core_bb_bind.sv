@@ -4,19 +4,23 @@
 bind kgl_top kgl_blockbuild_chk #(
     .NUM_BLOCKS(NUM_BLOCKS)
 ) u_blockbuild_chk (
-    .clk                     (clk),
-    .rst_n                   (rst_sync_n),
-    .ctrl_time_count         (ctrl_lane_time_count),
-    .ctrl_time_step          (ctrl_lane_time_step),
-    .lane_build_hit_valid    (lane_build_hit_valid),
-    .intake_skid_ready       (u_blockbuild.intake_skid_ready),
-    .ctrl_build_table_valid  (ctrl_build_table_valid),
-    .ctrl_build_table_req    (ctrl_build_table_req),
-    .build_ctrl_table_done   (build_ctrl_table_done),
-    .build_admit_single_valid(build_admit_single_valid),
-    .build_admit_single      (build_admit_single),
-    .build_ctrl_event        (build_ctrl_event),
-    .build_ctrl_idle         (build_ctrl_idle)
+    .clk                      (clk),
+    .rst_n                    (rst_sync_n),
+    .ctrl_time_count          (ctrl_lane_time_count),
+    .ctrl_time_step           (ctrl_lane_time_step),
+    .lane_build_hit_valid     (lane_build_hit_valid),
+    .intake_skid_ready        (u_blockbuild.intake_skid_ready),
+    .ctrl_build_table_valid   (ctrl_build_table_valid),
+    .ctrl_build_table_req     (ctrl_build_table_req),
+    .build_ctrl_table_done    (build_ctrl_table_done),
+    .tables_position_write    (u_blockbuild.u_tables.position_write_q),
+    .tables_position_lookup   (u_blockbuild.u_tables.lookup_position_read),
+    .tables_calibration_write (u_blockbuild.u_tables.calibration_write_q),
+    .tables_calibration_lookup(u_blockbuild.u_tables.lookup_calibration_read),
+    .build_admit_single_valid (build_admit_single_valid),
+    .build_admit_single       (build_admit_single),
+    .build_ctrl_event         (build_ctrl_event),
+    .build_ctrl_idle          (build_ctrl_idle)
 );
 
 bind kgl_admit kgl_admit_chk #(

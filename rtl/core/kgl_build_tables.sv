@@ -4,7 +4,8 @@
 // Y, picks the crystal byte and then reads the crystal's calibration word.
 // Table accesses from kgl_ctrl use a RAM only in a cycle that no lookup of
 // that block needs, and position writes read the word first because the RAM
-// has no write mask.
+// has no write mask. A write is decided a cycle ahead and its enable is a
+// flop, so that an asserting reset cannot start one.
 module kgl_build_tables
   import kgl_pkg::*;
 #(
@@ -19,6 +20,11 @@ module kgl_build_tables
     input logic [BLOCK_W-1:0] anger_tables_block_s13,
     input logic [POSITION_W-1:0] anger_tables_x_s13,
     input logic [POSITION_W-1:0] anger_tables_y_s13,
+
+    // Hit that may look up a position in the next cycle
+    input logic anger_tables_valid_s12,
+    input logic anger_tables_bypass_s12,
+    input logic [BLOCK_W-1:0] anger_tables_block_s12,
 
     // Lookup result
     output logic [CRYSTAL_W-1:0] tables_build_crystal_s17,
@@ -110,10 +116,18 @@ module kgl_build_tables
   logic access_free;
   logic access_use;
   logic [NUM_BLOCKS-1:0] access_here;
-  logic access_is_write;
+  logic access_write;
   logic [POSITION_WORD_W-1:0] access_rd_word;
   logic [CALIBRATION_ENTRY_W-1:0] access_rd_calibration;
   logic [BYTE_SELECT_W-1:0] access_byte;
+
+  // Table writes
+  logic [NUM_BLOCKS-1:0] lookup_position_next;
+  logic [NUM_BLOCKS-1:0] lookup_calibration_next;
+  logic access_write_free;
+  logic access_write_issue;
+  logic [NUM_BLOCKS-1:0] position_write_q;
+  logic [NUM_BLOCKS-1:0] calibration_write_q;
 
   assign access_position = access_req_q.table_select == TABLE_POSITION;
   assign access_calibration = access_req_q.table_select == TABLE_CALIBRATION;
@@ -139,10 +153,49 @@ module kgl_build_tables
     end
   end
 
-  assign access_is_write = (access_state_q == ACCESS_WRITE) ||
+  assign access_write = (access_state_q == ACCESS_WRITE) ||
       (access_state_q == ACCESS_ISSUE && access_calibration && access_req_q.write);
-  assign access_use = (access_state_q == ACCESS_ISSUE || access_state_q == ACCESS_WRITE) &&
-      access_block_ok && access_free;
+  assign access_use = access_state_q == ACCESS_ISSUE && !access_write && access_block_ok &&
+      access_free;
+
+  // Writes wait for a cycle in which no lookup of the block can read. The
+  // position check takes every hit of the block at s12, because the sum check
+  // of s13 is not known yet.
+  always_comb begin
+    for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+      lookup_position_next[block] = anger_tables_valid_s12 && !anger_tables_bypass_s12 &&
+          (anger_tables_block_s12 == BLOCK_W'(block));
+      lookup_calibration_next[block] = valid_s14 && read_s14 && (block_s14 == BLOCK_W'(block));
+    end
+  end
+
+  always_comb begin
+    access_write_free = 1'b0;
+    if (access_position) begin
+      access_write_free = !lookup_position_next[access_block];
+    end else if (access_calibration) begin
+      access_write_free = !lookup_calibration_next[access_block];
+    end
+  end
+
+  assign access_write_issue = access_write && access_block_ok && access_write_free;
+
+  // Write enables, one flop per RAM. Address and data come from the request
+  // and the captured word, which have no reset, and no lookup of the block
+  // runs in the write cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      position_write_q <= '0;
+      calibration_write_q <= '0;
+    end else begin
+      for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+        position_write_q[block] <= access_write_issue && access_position &&
+            access_block == BLOCK_INDEX_W'(block);
+        calibration_write_q[block] <= access_write_issue && access_calibration &&
+            access_block == BLOCK_INDEX_W'(block);
+      end
+    end
+  end
 
   // Position write data, one byte replaced in the word read before
   always_comb begin
@@ -163,15 +216,16 @@ module kgl_build_tables
 
   always_comb begin
     for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
-      position_en[block] = lookup_position_read[block] || (access_here[block] && access_position);
-      position_wr_en[block] = !lookup_position_read[block] && access_is_write;
+      position_en[block] = lookup_position_read[block] ||
+          (access_here[block] && access_position) || position_write_q[block];
+      position_wr_en[block] = position_write_q[block];
       position_addr[block] = lookup_position_read[block] ?
           {anger_tables_y_s13, anger_tables_x_s13[POSITION_W-1:BYTE_SELECT_W]} :
           access_req_q.index[TABLE_INDEX_W-1:BYTE_SELECT_W];
 
       calibration_en[block] = lookup_calibration_read[block] ||
-          (access_here[block] && access_calibration);
-      calibration_wr_en[block] = !lookup_calibration_read[block] && access_is_write;
+          (access_here[block] && access_calibration) || calibration_write_q[block];
+      calibration_wr_en[block] = calibration_write_q[block];
       calibration_addr[block] = lookup_calibration_read[block] ?
           crystal_s15 : access_req_q.index[CALIBRATION_ADDR_W-1:0];
     end
@@ -310,13 +364,10 @@ module kgl_build_tables
           if (!(access_position || access_calibration) || !access_block_ok) begin
             access_state_q <= ACCESS_DONE;
             access_done_q  <= 1'b1;
-          end else if (access_use) begin
-            if (access_is_write) begin
-              access_state_q <= ACCESS_DONE;
-              access_done_q  <= 1'b1;
-            end else begin
-              access_state_q <= ACCESS_CAPTURE;
-            end
+          end else if (access_write_issue || access_use) begin
+            // A calibration write happens in the done cycle
+            access_state_q <= access_write ? ACCESS_DONE : ACCESS_CAPTURE;
+            access_done_q  <= access_write;
           end
         end
         ACCESS_CAPTURE: begin
@@ -328,7 +379,7 @@ module kgl_build_tables
           end
         end
         ACCESS_WRITE: begin
-          if (access_use) begin
+          if (access_write_issue) begin
             access_state_q <= ACCESS_DONE;
             access_done_q  <= 1'b1;
           end

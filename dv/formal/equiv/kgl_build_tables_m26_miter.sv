@@ -12,6 +12,9 @@ module kgl_build_tables_m26_miter
     input logic [BLOCK_W-1:0] anger_tables_block_s13,
     input logic [POSITION_W-1:0] anger_tables_x_s13,
     input logic [POSITION_W-1:0] anger_tables_y_s13,
+    input logic anger_tables_valid_s12,
+    input logic anger_tables_bypass_s12,
+    input logic [BLOCK_W-1:0] anger_tables_block_s12,
 
     input logic ctrl_build_table_valid,
     input kgl_table_req_t ctrl_build_table_req
@@ -49,6 +52,9 @@ module kgl_build_tables_m26_miter
       .anger_tables_block_s13  (anger_tables_block_s13),
       .anger_tables_x_s13      (anger_tables_x_s13),
       .anger_tables_y_s13      (anger_tables_y_s13),
+      .anger_tables_valid_s12  (anger_tables_valid_s12),
+      .anger_tables_bypass_s12 (anger_tables_bypass_s12),
+      .anger_tables_block_s12  (anger_tables_block_s12),
       .tables_build_crystal_s17(gold.crystal),
       .tables_build_gain_s17   (gold.gain),
       .tables_build_fine_s17   (gold.fine),
@@ -69,6 +75,9 @@ module kgl_build_tables_m26_miter
       .anger_tables_block_s13  (anger_tables_block_s13),
       .anger_tables_x_s13      (anger_tables_x_s13),
       .anger_tables_y_s13      (anger_tables_y_s13),
+      .anger_tables_valid_s12  (anger_tables_valid_s12),
+      .anger_tables_bypass_s12 (anger_tables_bypass_s12),
+      .anger_tables_block_s12  (anger_tables_block_s12),
       .tables_build_crystal_s17(gate.crystal),
       .tables_build_gain_s17   (gate.gain),
       .tables_build_fine_s17   (gate.fine),
@@ -140,6 +149,8 @@ module kgl_build_tables_m26_miter
   assert property (@(posedge clk) u_gold.access_done_q == u_gate.access_done_q);
   assert property (@(posedge clk) u_gold.access_req_q == u_gate.access_req_q);
   assert property (@(posedge clk) u_gold.access_word_q == u_gate.access_word_q);
+  assert property (@(posedge clk) u_gold.position_write_q == u_gate.position_write_q);
+  assert property (@(posedge clk) u_gold.calibration_write_q == u_gate.calibration_write_q);
 
   // A position write is the only request that reaches the write state
   localparam logic [2:0] STATE_WRITE = 3'd3;
