@@ -96,6 +96,11 @@ LINT_STAMPS += $(foreach file,$(FORMAT_FILES),$(call format_stamp,$(file)))
 LINT_ITEMS += $(foreach file,$(FORMAT_FILES),$(call format_stamp,$(file)):$(file))
 ELAB_ITEMS := $(foreach config,$(ELAB_TOPS),$(call elab_stamp,$(config)):$(config))
 
+# Proof that no reset starts a table write, at the smallest build
+TABLE_WRITES_PARAMS := NUM_BLOCKS=4 SAMPLE_WIDTH=12 MERGE_DEPTH=64
+ELAB_STAMPS += $(BUILD)/elab/table_writes.ok
+ELAB_ITEMS += $(BUILD)/elab/table_writes.ok:table_writes
+
 # Tests: every unit test directory is one Verilator build of all its .sv
 # files, run once per seed. The top is tb_<dir> unless TB_<dir> names another
 # one. A build may also set VFLAGS_<build> and SRCS_<build> (extra .sv, .c or
@@ -208,6 +213,12 @@ $(BUILD)/lint/%.ok: FORCE
 $(BUILD)/lint/format/%.ok: FORCE
 	@mkdir -p $(@D)
 	@$(VERIBLE_FORMAT) --verify $* > $(BUILD)/lint/format/$*.log 2>&1
+	@touch $@
+
+$(BUILD)/elab/table_writes.ok: FORCE
+	@mkdir -p $(@D)
+	@KGL_PARAMS="$(TABLE_WRITES_PARAMS)" TMPDIR=/tmp $(YOSYS) -c syn/table_writes.tcl \
+	  > $(@D)/table_writes.log 2>&1
 	@touch $@
 
 # Yosys elaboration of one configuration

@@ -2376,3 +2376,21 @@ The checkers carry these properties as concurrent assertions:
    * - ``kgl_ring_order_chk`` (two-chip builds)
      - ``a_stream_in_order`` and ``a_single_above_progress`` on the ring
        stream at the input of ``kgl_coinc``
+
+Table writes at reset
+~~~~~~~~~~~~~~~~~~~~~
+
+The walk, position and calibration tables have no reset, and an asserting
+``rst_n`` reaches the flops at different times within the reset tree's skew.
+``make elab`` therefore runs ``syn/table_writes.tcl`` on ``kgl_top`` at 4
+blocks, 12-bit samples and merge depth 64. It finds the 12 table RAMs (fewer
+stops the check) and, for each write enable, proves with Yosys ``sat`` over
+two steps that no subset of the asynchronously reset flops taking its reset
+value can raise the enable from 0, with every flop, input and RAM read free.
+It also shows that each enable can rise at all. Every other RAM is left out,
+because reset empties or refills it before anything reads it. All 12
+enables pass.
+The lookahead that lets a position or calibration write go a cycle ahead of
+its RAM is checked in simulation by ``table_write_alone`` in
+``kgl_blockbuild_chk``: no write enable of a block is high in a cycle in which
+a lookup of that block reads the same RAM.

@@ -121,7 +121,7 @@ SciPy. The Yosys elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOM
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every unit and on `kgl_top` in the default build and four corners of the parameter sweep, and `verible-verilog-format --verify` on every file of `rtl/` |
 | `make test` | wrapper, merge, coincidence, cascade and control unit tests, the lane tests, the top-level tests on seeds 1 and 2 (the snapshot and isolation tests on seed 1), the two-chip cascade tests of `dv/ring/` on seeds 1 and 2, the C model and generator self-tests, and the target 1 measurement |
-| `make elab` | Yosys elaboration of every unit and of `kgl_top` with latch, loop and driver checks |
+| `make elab` | Yosys elaboration of every unit and of `kgl_top` with latch, loop and driver checks, and a sat proof at the smallest build that no reset can start a write into a walk, position or calibration table |
 | `make target1` | target 1 on the lane against the NumPy/SciPy model |
 | `make targets` | target 2 at full length (10,000 singles, two seeds, 10 Gb/s and throttled link) |
 | `make target3` | target 3 at full length (1,000 snapshots per block, two weight sets) |
