@@ -134,6 +134,16 @@ always go first.
      - one write
      - 2 cycles
 
+The RAMs keep their contents through reset, so a write is decided a cycle
+ahead and its enable comes straight from a flop with reset
+(``position_write_q`` and ``calibration_write_q``, one per block), with the
+address and data taken from the latched request and the captured word, which
+have no reset. An asserting reset can then end a write but never start one.
+The write goes ahead only if no lookup of the block can use the RAM in the next
+cycle. For the calibration RAM we know that from s14. For the position RAM we
+take every hit of the block at s12 with ``BYPASS`` clear as a lookup, because
+the sum check that can cancel the read is only known at s13.
+
 A lookup can slip in between the read and the write of a position write. It
 then sees the old entry, which the specification allows. Each hit holds a RAM
 for one cycle, so an access waits at most a few cycles. Requests for the walk

@@ -88,9 +88,22 @@ Table accesses
 
 ``TABLE_DATA`` to a walk table is an ordinary register access. The lanes keep
 their walk tables in flops and read them combinationally at
-``ctrl_lane_walk_index``, which is the index field of ``TABLE_ADDR``, so a read
-goes through the same decode pipeline. A write pulses
-``ctrl_lane_walk_write`` for its block in the completion cycle.
+``ctrl_lane_walk_index``, which follows the index field of ``TABLE_ADDR``, so a
+read goes through the same decode pipeline. A write pulses
+``ctrl_lane_walk_write`` for its block in the completion cycle, and the entry
+is written at the end of that cycle.
+
+The walk tables have no reset, and the specification says that reset leaves
+them alone, so a reset must never start a walk write or move one to another
+entry. ``rst_n`` reaches the control flops at different times within the
+reset tree's skew, and a strobe decoded from several of them can rise for a
+moment while they clear and write an entry. We therefore set each block's strobe
+in a flop of its own in the check cycle (``walk_write_q``), and take the data
+and the index from flops without reset (``walk_data_q`` in the APB slave and
+``walk_index_q`` in the global registers, a copy that follows the index in
+every cycle). A reset that arrives as a walk write completes can only drop
+that write. ``make elab`` proves this property for every table RAM with
+``syn/table_writes.tcl``.
 
 Position and calibration entries go through the block builder's port. In the
 check cycle we raise ``ctrl_build_table_valid`` with the request and hold both

@@ -528,7 +528,11 @@ keeps those steps from being counted again.
 
 A reject recount that meets a pile-up arrival in the same cycle waits one
 cycle. ``lane_ctrl_walk_data`` returns the walk entry at
-``ctrl_lane_walk_index`` one cycle after the index is presented.
+``ctrl_lane_walk_index`` one cycle after the index is presented. The walk
+table is not reset and takes ``ctrl_lane_walk_data`` at the end of every cycle
+in which ``ctrl_lane_walk_write`` is high. The control unit drives the strobe
+from a flop and the index and data from flops without reset, so a reset never
+writes the table.
 
 Snapshots
 ^^^^^^^^^
