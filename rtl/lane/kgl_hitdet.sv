@@ -229,7 +229,7 @@ module kgl_hitdet
 
   kgl_lane_cfg_t cfg_unused;
   kgl_lane_token_t token_unused;
-  logic lost_unused;
+  logic lost_leaving;
 
   // Events
   logic arrival_event_q;
@@ -467,7 +467,8 @@ module kgl_hitdet
       (state_q == BLOCK_DRAIN) && !drain_timed_q && !apply_done_q;
 
   // Steps of the run after a lost lock that come before the block step of the
-  // instant that starts the drain. They are owed when that drain starts.
+  // instant that starts the drain. They are owed when that drain starts, even
+  // after a relock, because the line holds only steps that follow the instant.
   assign lost_tick = tick_past_q[1] && run_past_q[1] && !ingress_hitdet_locked &&
       (state_q != BLOCK_DRAIN);
 
@@ -484,15 +485,15 @@ module kgl_hitdet
           apply: clear_delay_q[1]
       };
   assign step_block = step_line_q[LINE_DEPTH-1];
+  assign lost_leaving = step_block.lost;
 
   // Steps owed after a lost lock are marked counted when the drain by instants
-  // takes them, and forgotten at a relock, like lost_ticks_q
+  // takes them. lost_ticks_q counts the lost steps in the line, so the mark
+  // also clears lost.
   function automatic step_entry_t line_update(input step_entry_t entry);
     step_entry_t updated = entry;
-    if (start_step_drain && !ingress_hitdet_locked && entry.lost) begin
+    if (start_step_drain && entry.lost) begin
       updated.counted = 1'b1;
-    end
-    if (ingress_hitdet_locked) begin
       updated.lost = 1'b0;
     end
     return updated;
@@ -519,8 +520,7 @@ module kgl_hitdet
   // One strobe per cycle, the rest owed for the next free cycles
   assign dead_total = dead_owed_q + OWED_W'(dead_step) + OWED_W'(dead_unlocked) +
       OWED_W'(dead_line) + raise_steps +
-      ((start_step_drain && !ingress_hitdet_locked) ?
-      OWED_W'(lost_ticks_q) + OWED_W'(lost_tick) : '0);
+      (start_step_drain ? OWED_W'(lost_ticks_q) + OWED_W'(lost_tick) : '0);
   assign dead_emit = dead_total != '0;
 
   // Commit handshake. A lane locked at the start step decides at a block
@@ -644,10 +644,10 @@ module kgl_hitdet
 
       // Dead time
       dead_owed_q <= dead_total - OWED_W'(dead_emit);
-      if (ingress_hitdet_locked) begin
+      if (start_step_drain) begin
         lost_ticks_q <= '0;
-      end else if (lost_tick && (lost_ticks_q != '1)) begin
-        lost_ticks_q <= lost_ticks_q + 1'b1;
+      end else begin
+        lost_ticks_q <= lost_ticks_q + TICK_SINCE_W'(lost_tick) - TICK_SINCE_W'(lost_leaving);
       end
 
       // Hit record launch, at the step of instant a + Heff. A tag error
@@ -868,6 +868,5 @@ module kgl_hitdet
   // Fields this module does not read
   assign cfg_unused = ctrl_lane_cfg ^ lane_cfg_hold;
   assign token_unused = token_s16 ^ block_s18;
-  assign lost_unused = step_block.lost;
 
 endmodule

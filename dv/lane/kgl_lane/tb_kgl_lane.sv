@@ -54,6 +54,8 @@ module tb_kgl_lane #(
   localparam int DRAIN_LOSS_POINTS[6] = '{0, 1, 16, 26, 27, 31};
   localparam int RELOCK_IN_DRAIN = 2;
   localparam int LOCK_GAP_INSTANTS = 8;
+  localparam int EARLY_LOSS_LAST = 3;
+  localparam int EARLY_RELOCK_LAST = 6;
   localparam int DRAIN_SYNC_INSTANTS = 10;
   localparam int RELOCK_INSTANTS = 3;
   localparam int STUCK_LIMIT_MAX = 65535;
@@ -755,6 +757,70 @@ module tb_kgl_lane #(
     env.lock_gap = 1'b1;
     env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS), round);
     env.expect_model("hits", env.model_hits_total, round);
+  endtask
+
+  // An idle block loses its lock in instant D + 1 to D + 3 of a drain by
+  // instants and locks again at D + 2 to D + 6, so the relock can come before
+  // the block stage reaches D. Dead time counts the drain instants received
+  // and the steps while unlocked, checked on the lane against the
+  // specification as well as in the model.
+
+  task automatic case_early_relock(int skew);
+    string options[$];
+    lane_settings settings[2];
+    lane_settings next;
+    int first;
+    int fault;
+    int back;
+    int expected;
+    int lane_before;
+    int model_before;
+    int lane_dead;
+    string label;
+    int round = 0;
+    options = '{"rate=0", "sigma=0", $sformatf("skew.0=%0d", skew)};
+    env.begin_case($sformatf("early_relock_%0d", skew), SEED_FAULTS, "iso_sweep", options);
+    env.lock_gap = 1'b0;
+    settings[0]  = env.base_settings();
+    settings[0].baseline(0);
+    settings[1] = settings[0].copy();
+    settings[1].windows(24, 8, 8, 2);
+    env.start(settings[0]);
+    for (int point = 1; point <= EARLY_LOSS_LAST; point++) begin
+      for (int slot = 0; slot < CHANNELS; slot++) begin
+        for (int relock = point + 1; relock <= EARLY_RELOCK_LAST; relock++) begin
+          round++;
+          next = settings[round%2];
+          env.set_origin();
+          env.pulse(0, SMALL, 0.5, 0.5);
+          env.run_until(int'(env.origin) + 2 * HOLDOFF_MIN);
+          lane_before = env.lane_count[COUNT_DEAD_TIME];
+          model_before = env.model_count(COUNT_DEAD_TIME);
+          env.commit(next);
+          env.wait_drain(first);
+          fault = first + point * INSTANT_CYCLES + slot;
+          back = first + relock * INSTANT_CYCLES;
+          expected = DRAIN_INSTANTS - (relock - point) + env.steps_within(fault, back) +
+              next.settle();
+          env.tag_faults.push_back('{cycle: fault, wrong_tag: 1'(slot % 2),
+                                   quiet_cycles: back - fault - 1});
+
+          env.wait_idle();
+          env.run_instants(PAIR_RESOLUTION);
+          label = $sformatf("dead time of round %0d (loss D + %0d slot %0d, relock D + %0d)",
+                            round, point, slot, relock);
+          env.expect_model(label, env.model_count(COUNT_DEAD_TIME) - model_before, expected);
+          lane_dead = env.lane_count[COUNT_DEAD_TIME] - lane_before;
+          if (lane_dead != expected) begin
+            env.error($sformatf("%s: %0d on the lane, the specification gives %0d", label,
+                                lane_dead, expected));
+          end
+        end
+      end
+    end
+    env.finish_case();
+    env.lock_gap = 1'b1;
+    env.expect_model("tag errors", env.model_count(COUNT_TAG_ERRORS), round);
   endtask
 
   // A commit written with a sync accepted in each phase of the same instant,
@@ -2849,6 +2915,7 @@ module tb_kgl_lane #(
           case_drain_lock_loss(skew, 1'b1);
         end
       end
+      "early_relock": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_early_relock(skew);
       "sync_commit": for (int skew = 0; skew < INSTANT_CYCLES; skew++) case_sync_commit(skew);
       "relock_at_start": begin
         for (int skew = 0; skew < INSTANT_CYCLES; skew++) begin
