@@ -520,11 +520,19 @@ The apply leaves the line with the port cycle it happened in
 part of the drain.
 
 Steps of a drain by instants while the lane is unlocked are strobed two cycles
-after the step, and the steps between a lost lock and the block step that
-starts a drain by instants are owed when that drain starts (``lost_ticks_q``).
-The line marks both as counted. A tag error inside instant a + Heff turns a
-drain that had just begun by instants into one by the time base, and the mark
-keeps those steps from being counted again.
+after the step. The steps between a lost lock and the block step that starts
+a drain by instants come before the block stage knows of the drain, so each
+enters the line with a ``lost`` flag, and ``lost_ticks_q`` counts the flagged
+steps in the line. The drain takes them all when it starts, whether or not
+the lane has locked again since. Every step in the line is later than
+channel 3 of the instant at the block stage, and a loss before that channel 3
+would have abandoned the instant, so every flagged step is owed. For
+example, with a loss in cycle t0(D) + 5 and a relock on the tag 0 of
+t0(D) + 16, the drain starts at t0(D) + 21 and takes the unlocked steps of
+t0(D) + 9 and t0(D) + 13 from the line. The line marks all of these steps as
+counted. A tag error inside instant a + Heff turns a drain that had just
+begun by instants into one by the time base, and the mark keeps those steps
+from being counted again.
 
 A reject recount that meets a pile-up arrival in the same cycle waits one
 cycle. ``lane_ctrl_walk_data`` returns the walk entry at
