@@ -33,6 +33,7 @@ module kgl_ctrl_chk
     input logic [NUM_BLOCKS-1:0] ctrl_lane_commit,
     input logic [NUM_BLOCKS-1:0] lane_ctrl_commit_ack,
     input logic [NUM_BLOCKS-1:0] lane_ctrl_apply,
+    input kgl_block_state_e [NUM_BLOCKS-1:0] lane_ctrl_state,
     input logic [NUM_BLOCKS-1:0] blocks_regs_commit_pending,
     input logic [NUM_BLOCKS-1:0] ctrl_admit_block_clear,
     input kgl_lane_cfg_t [NUM_BLOCKS-1:0] ctrl_lane_cfg,
@@ -387,6 +388,37 @@ module kgl_ctrl_chk
     end
   end
 
+  // Cycles since the lane last showed settle right after unlocked, a relock
+  // outside a drain, whose clear comes 97 cycles later
+  localparam int unsigned RELOCK_CLEAR_CYCLES = 97;
+  int unsigned relock_age_q[NUM_BLOCKS];
+  logic [NUM_BLOCKS-1:0] shown_unlocked_q;
+  logic [NUM_BLOCKS-1:0] relock_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_unlocked_q <= '0;
+      for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+        relock_age_q[block] <= RELOCK_CLEAR_CYCLES + 1;
+      end
+    end else begin
+      for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+        shown_unlocked_q[block] <= lane_ctrl_state[block] == BLOCK_UNLOCKED;
+        if (shown_unlocked_q[block] && lane_ctrl_state[block] == BLOCK_SETTLE) begin
+          relock_age_q[block] <= 1;
+        end else if (relock_age_q[block] <= RELOCK_CLEAR_CYCLES) begin
+          relock_age_q[block] <= relock_age_q[block] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+      relock_clear[block] = relock_age_q[block] == RELOCK_CLEAR_CYCLES;
+    end
+  end
+
   for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_block
     a_commit_when_pending :
     assert property (@(posedge clk) disable iff (!checking) ctrl_lane_commit[block] |-> $past(
@@ -406,9 +438,9 @@ module kgl_ctrl_chk
     a_clear_after_apply :
     assert property (@(posedge clk) disable iff (!checking) $past(
         rst_n
-    ) |-> ctrl_admit_block_clear[block] == $past(
+    ) |-> ctrl_admit_block_clear[block] == ($past(
         lane_ctrl_apply[block]
-    ));
+    ) || relock_clear[block]));
 
     // Only the apply of a taken commit moves the active copy, at the end of
     // its cycle, and it takes the shadow of that cycle

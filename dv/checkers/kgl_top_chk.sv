@@ -27,7 +27,14 @@ module kgl_top_chk
     // Reconfiguration drain
     input logic [NUM_BLOCKS-1:0] lane_ctrl_commit_ack,
     input logic [NUM_BLOCKS-1:0] lane_ctrl_apply,
-    input logic [NUM_BLOCKS-1:0] build_ctrl_block_empty
+    input logic [NUM_BLOCKS-1:0] build_ctrl_block_empty,
+
+    // Admission clears
+    input logic [NUM_BLOCKS-1:0] ctrl_admit_block_clear,
+    input logic build_admit_single_valid,
+    input logic [BLOCK_W-1:0] build_admit_single_block,
+    input kgl_block_state_e [NUM_BLOCKS-1:0] lane_ctrl_state,
+    input logic [NUM_BLOCKS-1:0] lane_build_hit_valid
 );
 
   localparam int unsigned SINGLE_BEATS = 2;
@@ -166,6 +173,60 @@ module kgl_top_chk
     a_apply_after_drain :
     assert property (@(posedge clk) disable iff (!checking)
         lane_ctrl_apply[block] && draining_q[block] |-> build_ctrl_block_empty[block]);
+  end
+
+  // A clear of admission, after an apply or a relock, finds every earlier
+  // single of its block past the bucket stage and none left in the builder
+  localparam int unsigned BUCKET_STAGE = 6;
+  logic [NUM_BLOCKS-1:0][BUCKET_STAGE-2:0] entered_q;
+  logic [NUM_BLOCKS-1:0] entering;
+
+  always_comb begin
+    for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+      entering[block] = build_admit_single_valid && (build_admit_single_block == BLOCK_W'(block));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      entered_q <= '0;
+    end else begin
+      for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+        entered_q[block] <= {entered_q[block][BUCKET_STAGE-3:0], entering[block]};
+      end
+    end
+  end
+
+  // From the cycle after a relock shows, no hit leaves the lane until its
+  // clear. Hits from before the lock loss have left by then, and the first
+  // hit of the settle comes only long after the clear.
+  logic [NUM_BLOCKS-1:0] unlocked_q;
+  logic [NUM_BLOCKS-1:0] relock_waiting_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      unlocked_q <= '0;
+      relock_waiting_q <= '0;
+    end else begin
+      for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
+        unlocked_q[block] <= lane_ctrl_state[block] == BLOCK_UNLOCKED;
+        if (unlocked_q[block] && lane_ctrl_state[block] == BLOCK_SETTLE) begin
+          relock_waiting_q[block] <= 1'b1;
+        end else if (ctrl_admit_block_clear[block]) begin
+          relock_waiting_q[block] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar block = 0; block < NUM_BLOCKS; block++) begin : g_clear
+    a_clear_after_singles :
+    assert property (@(posedge clk) disable iff (!checking)
+        ctrl_admit_block_clear[block] |->
+        build_ctrl_block_empty[block] && !entering[block] && (entered_q[block] == '0));
+    a_relock_clear_before_hits :
+    assert property (@(posedge clk) disable iff (!checking)
+        relock_waiting_q[block] |-> !lane_build_hit_valid[block]);
   end
 
 endmodule

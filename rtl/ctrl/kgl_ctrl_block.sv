@@ -2,8 +2,8 @@
 // Writes land in the shadow copy. A COMMIT bit is offered to the lane for one
 // instant at each commit slot until the lane takes it, and the lane's apply at
 // the end of drain copies the shadow, clamped to the legal ranges, into the
-// active copy.
-// The egress weights follow the frame rule of the quanta instead.
+// active copy. Both an apply and a relock of the lane clear the block's
+// admission. The egress weights follow the frame rule of the quanta instead.
 module kgl_ctrl_block
   import kgl_pkg::*;
 #(
@@ -71,6 +71,12 @@ module kgl_ctrl_block
   localparam logic [RESERVED_W-1:0] RESERVED_RESET = RESERVED_W'(MERGE_DEPTH / (2 * NUM_BLOCKS));
   localparam logic [CAP_W-1:0] CAP_RESET = CAP_W'(MERGE_DEPTH);
 
+  // The relock clear waits until every single of a hit from before the lock
+  // loss has passed the bucket, and comes long before the first hit of the
+  // settle that follows can reach admission
+  localparam int unsigned RELOCK_WAIT_W = 7;
+  localparam logic [RELOCK_WAIT_W-1:0] RELOCK_WAIT = RELOCK_WAIT_W'(96);
+
   localparam kgl_channel_cfg_t CHANNEL_RESET = '{
       pedestal: '0,
       gain: GAIN_W'(16384),
@@ -129,6 +135,9 @@ module kgl_ctrl_block
   logic commit_q;
   logic clear_q;
   logic copy;
+  logic unlocked_q;
+  logic relock;
+  logic [RELOCK_WAIT_W-1:0] relock_wait_q;
   logic [1:0] channel_index;
 
   function automatic logic [WINDOW_W-1:0] clamp_window(input logic [WINDOW_W-1:0] value);
@@ -303,11 +312,28 @@ module kgl_ctrl_block
       // count step.
       commit_q <= pending_q && !lane_ctrl_commit_ack &&
           (time_block_commit_slot || (commit_q && time_block_commit_window));
-      clear_q <= lane_ctrl_apply;
+      clear_q <= lane_ctrl_apply || (relock_wait_q == RELOCK_WAIT_W'(1));
     end
   end
 
-  // An apply after a relock also clears the lane, but only a taken commit copies
+  // Relock clear, at a change from unlocked to settle. A relock inside a drain
+  // shows drain throughout, and the apply at its end clears admission instead.
+  assign relock = unlocked_q && (lane_ctrl_state == BLOCK_SETTLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unlocked_q <= 1'b0;
+      relock_wait_q <= '0;
+    end else begin
+      unlocked_q <= lane_ctrl_state == BLOCK_UNLOCKED;
+      if (relock) begin
+        relock_wait_q <= RELOCK_WAIT;
+      end else if (relock_wait_q != '0) begin
+        relock_wait_q <= relock_wait_q - 1'b1;
+      end
+    end
+  end
+
   assign copy = lane_ctrl_apply && in_progress_q;
 
   always_comb begin
