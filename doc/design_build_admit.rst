@@ -200,6 +200,11 @@ and becomes the level, and a negative one refuses the single and leaves
 singles belong to the same block. A full flag set at reset and by
 ``ctrl_admit_block_clear`` stands for the level ``D * 2^16``, so the depth is
 read when the bucket is used and not when it is cleared.
+A clear acts on the singles of its block that enter s1 from the clear cycle
+on. One that is in s1 to s6 at the clear would see part of it, so the control
+unit sends a clear, after an apply or a relock, only once every earlier single
+of the block has passed s6 (see the control unit's design, Registers and
+reconfiguration).
 
 Late rule
 ~~~~~~~~~

@@ -124,7 +124,7 @@ The commit handshake with a lane uses three signals.
    * - ``lane_ctrl_commit_ack``
      - the lane has taken the commit (it finishes a hit, then drains)
    * - ``lane_ctrl_apply``
-     - end of drain, or a relock after a tag error
+     - end of drain
 
 A ``COMMIT`` write sets the block's pending bit. The offer stays up for four
 cycles because a lane looks at it only in the cycle its own instant steps, and
@@ -135,14 +135,60 @@ as in progress. A ``COMMIT`` write in the same cycle as the ack wins, so that
 commit stays pending for a second apply. When the lane pulses
 ``lane_ctrl_apply`` with a commit in progress, the clamped shadow is loaded
 into the active copy at the end of that cycle, and in the next cycle the new
-settings are visible together with a one-cycle ``ctrl_admit_block_clear``. An
-apply without a commit in progress (a relock) clears admission but copies
-nothing, because only a commit may move the shadow. The copy takes the
-shadow of the apply cycle, so a shadow write that completes in that cycle
-changes only the shadow and waits for the next commit. ``COMMIT``,
-``STATUS`` bit 1 and ``BLK_STATUS`` bit 8 show a commit as pending from the
-cycle after the write up to and including the apply cycle, because the
-in-progress flag clears at its end.
+settings are visible together with a one-cycle ``ctrl_admit_block_clear``.
+The copy takes the shadow of the apply cycle, so a shadow write that
+completes in that cycle changes only the shadow and waits for the next
+commit. ``COMMIT``, ``STATUS`` bit 1 and ``BLK_STATUS`` bit 8 show a commit as
+pending from the cycle after the write up to and including the apply cycle,
+because the in-progress flag clears at its end.
+
+A relock after a tag error clears the block's admission as well, but it is
+not an apply. It copies nothing and leaves the pending and in-progress bits
+alone, so a pending commit stays pending. The lane has no pulse for it, and we
+take it from ``lane_ctrl_state`` instead. The state shows settle right after
+unlocked only when the lane locks again outside a drain, and the first state
+of such a relock is shown from t0(k) + 22, with k the instant that the tag 0
+of the relock starts. A relock inside a drain shows drain throughout, and the
+apply at the end of that drain clears admission.
+
+The clear has to fall after every single of a hit from before the tag error
+and before the first single of a hit after the relock. A clear sent at once
+could overtake the first kind, because a hit that completed just before the
+tag error is still in the lane and the block builder when a quick relock
+shows. The clear therefore waits 96 cycles (``relock_wait_q``) and reaches
+``kgl_admit`` 97 cycles after settle shows, in cycle R + 119 for a relock on
+the tag 0 of cycle R. The bound comes from these figures, with E the cycle of
+the sample that broke the lock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Latest or earliest cycle
+   * - relock
+     - R >= E + 1
+   * - last hit from before E leaves the lane (channel 3 of a + Heff by E - 1)
+     - E + 23 at the latest
+   * - its single enters admission (22 cycles, plus up to ``NUM_BLOCKS`` - 1
+       of round-robin wait)
+     - E + 44 + ``NUM_BLOCKS`` at the latest
+   * - that single has passed the bucket stage (s6)
+     - E + 50 + ``NUM_BLOCKS`` at the latest, E + 82 at 32 blocks
+   * - first hit after the relock leaves the lane (settle of at least 9
+       instants, Heff >= 24)
+     - R + 159 at the earliest
+   * - its single enters admission
+     - R + 181 at the earliest
+
+A clear in cycle c acts on the singles that enter admission from cycle c on,
+and a single that is between s1 and s6 in that cycle would see part of the
+clear, so every earlier single must be past s6 by c. At 32 blocks the clear
+in R + 119 >= E + 120 leaves 38 cycles of margin on the early side and 62 on
+the late side. ``kgl_top_chk`` asserts at every clear, after an apply as after
+a relock, that the block builder holds no hit of the block and that none of
+its singles entered admission in that cycle or the five before it. It also
+asserts that no hit of the block leaves the lane from the cycle after the
+relock shows up to its clear.
 
 Commit slots come from the time base, one cycle after a count step. At a
 frame boundary the slot is taken, and every count step is a slot when
@@ -366,10 +412,11 @@ Checkers
        ``STATUS`` and ``BLK_STATUS`` that show it as it stood in their first
        access cycle, active copies that change only after the apply of a taken
        commit or a frame boundary and that hold the shadow words written before
-       the apply cycle, clamped windows, run-static settings that move
-       only while idle with the run bit clear, a legal coincidence delay, the
-       table request held until done, event kinds and blocks, frame marks
-       held until taken, a legal slack and ``pslverr`` for an illegal one,
+       the apply cycle, an admission clear exactly one cycle after each apply
+       and 97 cycles after each change from unlocked to settle, clamped
+       windows, run-static settings that move only while idle with the run
+       bit clear, a legal coincidence delay, the table request held until
+       done, event kinds and blocks, frame marks held until taken, a legal slack and ``pslverr`` for an illegal one,
        no position while ENABLE is clear, the coincidence ring settings equal
        to the cascade settings, a symmetric pair map that is the own map
        while ENABLE is clear, ``ctrl_casc_idle``, and ``ctrl_casc_restart``
@@ -378,7 +425,10 @@ Checkers
      - APB ``pready`` and ``pslverr`` rules, quiet ports in reset,
        ``tvalid``, ``tdata`` and ``tlast`` held until ``tready``, ``tlast`` on
        the beat given by the header length, legal header lengths, known
-       outputs after reset, an empty block builder at every commit apply
+       outputs after reset, an empty block builder at every commit apply,
+       at every admission clear an empty block builder and no single of the
+       block in the first six admission stages, and no hit leaving a lane
+       between a relock and its clear
 
 Checks run
 ^^^^^^^^^^

@@ -488,6 +488,10 @@ reaches admission updates ``t'`` and the level, whatever its outcome. The
 checks are made in this order: token, late rule, buffer space. The first that
 fails decides the single's one counter.
 
+A relock after a tag error is a clear. A single whose hit left the lane before
+the tag error is admitted against the level before that clear, and every
+single of a later hit against the level after it.
+
 Buffer entries
 ^^^^^^^^^^^^^^
 
