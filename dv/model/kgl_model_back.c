@@ -337,6 +337,10 @@ static void window_decide(struct kgl_model *model, struct kgl_coinc_window *wind
 
 /* Admission and buffer */
 
+/* Every clear of the lane refills the bucket, the relock after a tag error
+ * included. A single reaches admission here as its hit leaves the lane, so a
+ * single whose hit left before a tag error meets the level before the relock,
+ * however late the chip's single gets to admission. */
 void kgl_back_clear_block(struct kgl_model *model, int b)
 {
     struct kgl_block *block = &model->block[b];

@@ -695,6 +695,48 @@ static void test_admission(void)
     kgl_model_free(model);
 }
 
+/* A relock after a tag error clears the token bucket. Depth 2 admits two of
+ * three singles 60 samples apart. The third comes before the tag error and
+ * meets the empty bucket, and after the relock the bucket is full again. At
+ * a rate of 64 a bucket kept over the 580 samples up to the fourth single
+ * would hold 0.57 tokens and drop it. */
+static void test_relock_bucket(int rate)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    int raw[4] = {1000, 1000, 1000, 1000};
+    int index;
+    int tag;
+    int c;
+
+    kgl_model_shadow(model, 0)->token_rate = rate;
+    kgl_model_shadow(model, 0)->token_depth = 2;
+    for (c = 0; c < 4; c++)
+        kgl_model_shadow(model, 0)->channel[c].pedestal = 1000;
+    enable_now(model, 0);
+    feed_instant(model, raw);
+    for (index = 0; index < 3; index++)
+        inject(model, 0, 64 * (uint64_t)(100 + 60 * index), 100);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_ACCEPTED), 2);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_ADMISSION_DROP), 1);
+
+    /* valid low in slot 0, then the lane locks on the next tag 0 */
+    kgl_model_lane(model, 0, 0, 0, 1000);
+    kgl_model_cycle(model, 0);
+    for (tag = 1; tag < 4; tag++) {
+        kgl_model_lane(model, 0, 1, tag, 1000);
+        kgl_model_cycle(model, 0);
+    }
+    feed_instant(model, raw);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_TAG_ERRORS), 1);
+    CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_SETTLE);
+
+    for (index = 0; index < 3; index++)
+        inject(model, 0, 64 * (uint64_t)(800 + 60 * index), 100);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_ACCEPTED), 4);
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_ADMISSION_DROP), 2);
+    kgl_model_free(model);
+}
+
 /* Lanes to singles and a prompt pair. Stimulus is placed by time base count, and
  * every lane sends tag 0 in phase 0, so TS of an instant is its count. */
 
@@ -1387,6 +1429,54 @@ static void test_clear_sample(long lost, long relock, int shift, int kind, long 
         }
     }
     CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_TAG_ERRORS), lost >= 0 ? 1 : 0);
+    kgl_model_free(model);
+}
+
+/* A drain by instants whose lane loses its lock in its first instants and
+ * locks again soon after. The lane's tag 0 comes three cycles after each
+ * step, so the commit of the step in cycle 400 drains from the instant at
+ * t0(n) = 403, and steps fall in t0(n) + 1, + 5, + 9 and so on. The lane is
+ * valid low in the loss cycle and on every tag 0 up to the relock. A loss in
+ * t0(n) + 5 and a relock in t0(n) + 16 count instant n, the steps in
+ * t0(n) + 9 and + 13, and the 28 instants from n + 4, so 31. */
+static void test_relock_early(long lost, long relock, int drain_dead)
+{
+    struct kgl_model *model = fresh(1, 14, 128);
+    struct kgl_model_block_config *config = kgl_model_shadow(model, 0);
+    const long first = 403;
+    uint32_t dead = 0;
+    long cycle;
+    int c;
+
+    config->m1 = 2;
+    config->trap_length = 2;
+    config->cft_delay = 1;
+    config->baseline_log = 0;
+    config->arrival_threshold = 500;
+    for (c = 0; c < 4; c++)
+        config->channel[c].pedestal = 1000;
+    enable_now(model, 0);
+    kgl_model_set_run(model, 1);
+
+    for (cycle = 0; cycle < 600; cycle++) {
+        int tag = (int)((cycle - 3) & 3);
+        int valid = cycle != first + lost &&
+                    !(cycle > first + lost && cycle < first + relock && tag == 0);
+
+        if (cycle == 400)
+            kgl_model_commit(model, 1);
+        kgl_model_lane(model, 0, valid, tag, 1000);
+        kgl_model_cycle(model, 0);
+        if (cycle == first - 1)
+            dead = kgl_model_counter(model, 0, KGL_COUNT_DEAD_TIME);
+        if (cycle == first + 3)
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_DRAIN);
+        if (cycle == first + 129) {
+            CHECK_EQ(kgl_model_state(model, 0), KGL_MODEL_SETTLE);
+            CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_DEAD_TIME) - dead, (uint32_t)drain_dead);
+        }
+    }
+    CHECK_EQ(kgl_model_counter(model, 0, KGL_COUNT_TAG_ERRORS), 1);
     kgl_model_free(model);
 }
 
@@ -2547,6 +2637,8 @@ int main(void)
     test_delay_line_edge(63);
     test_delay_line_held();
     test_admission();
+    test_relock_bucket(0);
+    test_relock_bucket(64);
     test_lanes();
     test_lane_rules(0);
     test_lane_rules(1);
@@ -2583,6 +2675,10 @@ int main(void)
     test_clear_sample(433, 527, 3, 0, 528, 31);
     test_clear_sample(513, 520, 0, 1, 532, 32);
     test_clear_sample(513, 532, 0, 0, 532, 31);
+    test_relock_early(5, 16, 31);
+    test_relock_early(4, 16, 32);
+    test_relock_early(13, 16, 31);
+    test_relock_early(5, 20, 31);
     for (kind = 0; kind < 3; kind++) {
         for (offset = -2; offset < 2; offset++)
             test_timed_apply_cycle(kind, offset, offset < 0);
