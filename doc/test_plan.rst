@@ -314,6 +314,21 @@ Tests
        every counter must equal the model's and the identity must hold with
        pile-up as the only loss.
      -
+   * - ``kgl_top_drain_relock_early``
+     - 16, 14, 128
+     - Block 6 alone, with ``FRAME_PERIOD`` 0, takes 212 commits while it is
+       locked and idle, 53 with its tag 0 in each phase of the time base
+       (three cycles after each step first, then a new lane skew restarts
+       the quiet source). In each drain by instants from n the lane is valid
+       low in one cycle t0(n) + L and on every tag 0 after it up to its relock
+       on the tag 0 of t0(n) + R, for every L from 4 to 15 and every R up to
+       24, and for five losses later in the drain, the last relocking on the
+       sample that meets the clear in t0(n) + 128. The model's dead time over
+       the drain must equal the rule of the specification, with the steps
+       counted by the test, and the block's dead time, tag errors, drain
+       losses, status and ``COMMIT`` must equal the model once the block is
+       idle again.
+     -
    * - ``kgl_top_pairs``
      - 16, 14, 128
      - Back-to-back pairs between random blocks under all pairs, kill all
@@ -851,7 +866,8 @@ and the lines below also name the parts of features that no test runs.
        ``kgl_top_counters``
    * - loss, pile-up and dead-time counters per block
      - every test (read at the end against the model), ``kgl_top_counters``
-       (read in the run as well)
+       (read in the run as well), ``kgl_top_drain_relock_early`` (dead time
+       of drains that lose and regain the lock)
    * - 4 to 32 blocks, 12 to 16 bits, merge depth 64 to 512
      - ``kgl_top_sweep_small`` (4, 12, 64), ``kgl_top_sweep_mid`` (16, 13,
        256), ``kgl_top_holdoff32`` and ``kgl_top_late`` (32, 16, 512),
