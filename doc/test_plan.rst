@@ -329,6 +329,21 @@ Tests
        losses, status and ``COMMIT`` must equal the model once the block is
        idle again.
      -
+   * - ``kgl_top_relock_bucket``
+     - 16, 14, 128
+     - Block 6 alone, in 13 rounds, takes a ``TOKEN`` commit (depth 2 to 5
+       at rate 0, and depth 3 at 1/1024 token per sample), a burst of pulses
+       60 instants apart, one cycle with its lane valid low, its relock and
+       settle, and 500 instants later a burst of depth + 2 pulses. The error
+       comes 100 instants after the first burst in each slot of an instant,
+       or 0 to 57 cycles after the first burst's last hit leaves the lane, so
+       its single meets admission around the relock. Each burst's accepted
+       and dropped singles in the model must match the specification (a full
+       bucket after the relock, the last single of the first burst against
+       the level before it), ``ACCEPTED`` and ``ADMISSION_DROP`` between and
+       after the bursts must equal the model, and the stream, the counters
+       and the identity are checked at the end.
+     -
    * - ``kgl_top_pairs``
      - 16, 14, 128
      - Back-to-back pairs between random blocks under all pairs, kill all
@@ -819,7 +834,8 @@ and the lines below also name the parts of features that no test runs.
        their limit)
    * - token-bucket admission
      - ``kgl_top_chain``, ``kgl_top_overload``, ``kgl_top_isolation``,
-       ``kgl_top_frame_counts``
+       ``kgl_top_frame_counts``, ``kgl_top_relock_bucket`` (the bucket at a
+       relock)
    * - reserved entries and shared pool
      - ``kgl_top_overload``, ``kgl_top_overload_unsynced``
    * - 16-way merge with a watermark

@@ -99,6 +99,7 @@ module tb_kgl_top #(
   `KGL_TOP_TEST(kgl_top_accuracy)
   `KGL_TOP_TEST(kgl_top_random)
   `KGL_TOP_TEST(kgl_top_drain_relock_early)
+  `KGL_TOP_TEST(kgl_top_relock_bucket)
 
   // Every test starts at time 0, so none has started by now when the name is unknown
   initial begin

@@ -83,6 +83,7 @@ $(eval $(call top_test,kgl_top_snapshot_weights,16 14 128,1 2,+snapshot_weights,
 $(eval $(call top_test,kgl_top_accuracy,16 14 128,1 2,+accuracy_script=$(abspath dv/pymodel/kgl_accuracy.py)))
 $(eval $(call top_test,kgl_top_random,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_drain_relock_early,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_relock_bucket,16 14 128,1 2))
 
 # One build per configuration
 TOP_BUILDS := $(addprefix top_,$(sort $(TOP_CONFIGS_BUILT)))
