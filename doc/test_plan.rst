@@ -2359,9 +2359,11 @@ The checkers carry these properties as concurrent assertions:
      - ``a_prompt_once`` (records in merged order of B, then of A), and per
        window ``a_record_policy`` (every record is a pair the policy
        reports, the delayed one in block order), ``a_record_stream_order``,
-       ``a_pairs_complete`` (every single has had all its owed pairs once it
-       left the window array) and ``a_report_known``, ``a_history_room`` and
-       ``a_enter_energy``, which keep the check itself sound
+       ``a_pairs_complete`` (every single has had all its owed pairs, and
+       no more, once the window's decided progress has passed it and none
+       of its records waits in the output skid), ``a_skid_records`` and
+       ``a_report_known``, ``a_history_room`` and ``a_enter_energy``, which
+       keep the check itself sound
    * - ``kgl_egress_chk``
      - ``a_prompt_record`` and ``a_delayed_record`` (every coincidence
        packet carries the next accepted record, beat for beat),

@@ -36,6 +36,7 @@ module kgl_coinc_chk
     input logic             [            1:0]                  window_report_ready,
     input kgl_coinc_t       [            1:0]                  window_report_record,
     input logic             [            1:0]                  window_withheld,
+    input kgl_time_t        [            1:0]                  window_decided,
 
     // Delay unit internals: its merged stream, drop strobe, idle and delay
     input logic             delay_valid,
@@ -204,16 +205,17 @@ module kgl_coinc_chk
   // Policy of each window against the singles that entered its array
   // Every single that enters is kept in a history with its partners so far
   // and its highest-energy partner, the earlier one winning a tie. A record
-  // must be a pair that the policy reports, records come in stream order of
-  // the later single and then of the earlier, and once a later single's
-  // records have gone, it must have had as many as the policy owes it. The
-  // history is cleared while the window is idle, because a time base load
-  // can only happen then.
+  // must be a pair that the policy reports, and records come in stream order
+  // of the later single and then of the earlier. Records are counted against
+  // their later single as they leave for the egress, or as they are withheld.
+  // The history is cleared while the window is idle, because a time base
+  // load can only happen then.
   localparam int unsigned HISTORY = 8 * RING_BLOCKS;
   localparam int unsigned HISTORY_W = $clog2(HISTORY);
   localparam int unsigned BLOCK_INDEX_W = $clog2(RING_BLOCKS);
   localparam int unsigned SEQ_W = 32;
   localparam int unsigned REPORTED_W = 8;
+  localparam int unsigned WAITING_W = 4;
 
   typedef struct packed {
     logic                    valid;
@@ -228,6 +230,7 @@ module kgl_coinc_chk
     logic [SEQ_W-1:0]        best_seq;
     logic [ENERGY_W-1:0]     best_energy;
     logic [REPORTED_W-1:0]   reported;
+    logic [WAITING_W-1:0]    waiting;
   } history_t;
 
   localparam logic [1:0] PARTNERS_MANY = 2'd2;
@@ -284,7 +287,6 @@ module kgl_coinc_chk
 
   for (genvar kind = 0; kind < 2; kind++) begin : g_window
     localparam logic DELAYED = kind == 1;
-    localparam int unsigned RING = 1 << $clog2((kind + 1) * RING_BLOCKS);
 
     typedef struct packed {
       logic                 found;
@@ -296,10 +298,17 @@ module kgl_coinc_chk
     logic [SEQ_W-1:0] last_later_q;
     logic [SEQ_W-1:0] last_earlier_q;
     logic record_seen_q;
-    logic missed_q;
+    logic miscount_q;
     logic lost_q;
+    logic [WAITING_W-1:0] waiting_total_q;
     logic sent;
+    logic sent_known;
     logic pushed;
+    logic pushed_known;
+    logic withheld_counted;
+    logic output_valid;
+    logic [HISTORY_W-1:0] sent_later;
+    logic [HISTORY_W-1:0] pushed_later;
     kgl_coinc_t record;
     history_t entering;
     lookup_t sent_a;
@@ -355,11 +364,8 @@ module kgl_coinc_chk
     endfunction
 
     assign sent = DELAYED ? delayed_sent : prompt_sent;
-    // A withheld pair that the policy would report stands for its record
-    assign pushed = (window_report[kind] && window_report_ready[kind]) ||
-        (window_withheld[kind] && pushed_a.found && pushed_b.found && policy_reports(
-        history_q[pushed_a.index], history_q[pushed_b.index], DELAYED
-    ));
+    assign output_valid = DELAYED ? coinc_egress_delayed_valid : coinc_egress_prompt_valid;
+    assign pushed = window_report[kind] && window_report_ready[kind];
     assign record = DELAYED ? coinc_egress_delayed : coinc_egress_prompt;
 
     always_comb begin
@@ -391,43 +397,86 @@ module kgl_coinc_chk
     assign later_seq = (single_a.seq > single_b.seq) ? single_a.seq : single_b.seq;
     assign earlier_seq = (single_a.seq > single_b.seq) ? single_b.seq : single_a.seq;
 
-    // A single has left a ring of RING entries once RING more have entered,
-    // and by then all its pairs have been evaluated, so its records are
-    // counted where they enter the output skid rather than at the egress
+    // A withheld pair that the policy would report stands for its record
+    assign sent_known = sent && sent_a.found && sent_b.found;
+    assign pushed_known = pushed_a.found && pushed_b.found;
+    assign withheld_counted = window_withheld[kind] && pushed_known && policy_reports(
+        history_q[pushed_a.index], history_q[pushed_b.index], DELAYED
+    );
+    assign sent_later = later_of(sent_a, sent_b);
+    assign pushed_later = later_of(pushed_a, pushed_b);
+
+    // Closing a single's count
+    // A record waits in the output skid for as long as the egress queue is
+    // full, while the array keeps taking singles, so a single is closed only
+    // once the window's decided progress has passed its time and none of its
+    // records is left in the skid. By then every pair it is the later single
+    // of has been decided, and its records have gone or been withheld.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         for (int entry = 0; entry < int'(HISTORY); entry++) begin
           history_q[entry].valid <= 1'b0;
         end
-        seq_q         <= '0;
-        record_seen_q <= 1'b0;
-        missed_q      <= 1'b0;
-        lost_q        <= 1'b0;
+        seq_q           <= '0;
+        record_seen_q   <= 1'b0;
+        miscount_q      <= 1'b0;
+        lost_q          <= 1'b0;
+        waiting_total_q <= '0;
       end else begin
         if (sent) begin
           record_seen_q  <= 1'b1;
           last_later_q   <= later_seq;
           last_earlier_q <= earlier_seq;
         end
+        waiting_total_q <= waiting_total_q + WAITING_W'(pushed) - WAITING_W'(sent);
 
-        if (pushed && pushed_a.found && pushed_b.found) begin
-          history_q[later_of(pushed_a, pushed_b)].reported <=
-              history_q[later_of(pushed_a, pushed_b)].reported + 1'b1;
+        // Records counted at the egress and at the gap test, and skid contents
+        for (int entry = 0; entry < int'(HISTORY); entry++) begin
+          logic                  sent_here;
+          logic                  pushed_here;
+          logic                  withheld_here;
+          logic [REPORTED_W-1:0] reported_next;
+          logic [ WAITING_W-1:0] waiting_next;
+
+          sent_here = sent_known && (sent_later == HISTORY_W'(entry));
+          pushed_here = pushed && pushed_known && (pushed_later == HISTORY_W'(entry));
+          withheld_here = withheld_counted && (pushed_later == HISTORY_W'(entry));
+          reported_next = history_q[entry].reported + REPORTED_W'(sent_here) +
+              REPORTED_W'(withheld_here);
+          waiting_next = history_q[entry].waiting + WAITING_W'(pushed_here) - WAITING_W'(sent_here);
+
+          if (history_q[entry].valid) begin
+            // A record after its single was closed, or one that never entered the skid
+            if ((history_q[entry].checked && (sent_here || pushed_here || withheld_here)) ||
+                (sent_here && history_q[entry].waiting == '0)) begin
+              miscount_q <= 1'b1;
+            end
+            history_q[entry].reported <= reported_next;
+            history_q[entry].waiting  <= waiting_next;
+
+            if (!history_q[entry].checked && waiting_next == '0 && !time_before(
+                    window_decided[kind], history_q[entry].stream_time
+                )) begin
+              if (owed_to(entry) != int'(reported_next)) begin
+                miscount_q <= 1'b1;
+              end
+              history_q[entry].checked <= 1'b1;
+            end
+          end
         end
 
         if (window_idle[kind]) begin
           for (int entry = 0; entry < int'(HISTORY); entry++) begin
-            if (history_q[entry].valid && !history_q[entry].checked && (owed_to(
+            if (history_q[entry].valid && !history_q[entry].checked && ((owed_to(
                     entry
-                ) != int'(history_q[entry].reported))) begin
-              missed_q <= 1'b1;
+                ) != int'(history_q[entry].reported)) || (history_q[entry].waiting != '0))) begin
+              miscount_q <= 1'b1;
             end
             history_q[entry].valid <= 1'b0;
           end
           record_seen_q <= 1'b0;
         end else if (window_enter[kind]) begin
           history_t added;
-          int closed;
           added = entering;
           for (int entry = 0; entry < int'(HISTORY); entry++) begin
             if (partners_in_window(history_q[entry], entering, DELAYED)) begin
@@ -451,14 +500,6 @@ module kgl_coinc_chk
                 added.best_energy = history_q[entry].energy;
               end
             end
-          end
-
-          closed = int'((seq_q - RING) % HISTORY);
-          if (seq_q >= RING && history_q[closed].valid && !history_q[closed].checked) begin
-            if (owed_to(closed) != int'(history_q[closed].reported)) begin
-              missed_q <= 1'b1;
-            end
-            history_q[closed].checked <= 1'b1;
           end
 
           if (history_q[seq_q%HISTORY].valid && !history_q[seq_q%HISTORY].checked) begin
@@ -494,7 +535,11 @@ module kgl_coinc_chk
 
     a_report_known :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pushed |-> pushed_a.found && pushed_b.found);
+        pushed || window_withheld[kind] |-> pushed_known);
+
+    // Records taken into the output skid and not yet sent keep it valid
+    a_skid_records :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting_total_q != '0 |-> output_valid);
 
     a_record_stream_order :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -502,7 +547,7 @@ module kgl_coinc_chk
         (later_seq == last_later_q && earlier_seq > last_earlier_q));
 
     a_pairs_complete :
-    assert property (@(posedge clk) disable iff (!rst_n) !missed_q);
+    assert property (@(posedge clk) disable iff (!rst_n) !miscount_q);
 
     a_history_room :
     assert property (@(posedge clk) disable iff (!rst_n) !lost_q);

@@ -51,6 +51,7 @@ bind kgl_coinc kgl_coinc_chk #(
     .window_report_ready       ({u_delayed.out_skid_ready, u_prompt.out_skid_ready}),
     .window_report_record      ({u_delayed.record_w, u_prompt.record_w}),
     .window_withheld           ({u_delayed.withheld_w, u_prompt.withheld_w}),
+    .window_decided            ({delayed_decided, prompt_decided}),
     .delay_valid               (delayed_valid),
     .delay_ready               (delayed_ready),
     .delay_single              (delayed_single),
