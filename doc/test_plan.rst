@@ -349,6 +349,19 @@ Tests
        40,000 of every 70,000 cycles, so the coincidence queues fill and stall
        the merge, and the backlog drains when the link returns.
      - 4
+   * - ``kgl_top_coinc_trickle``
+     - 16, 14, 128 and 32, 16, 512 (``kgl_top_coinc_trickle32``)
+     - Every block in bypass with its singles list on and ``ENERGY_SHIFT``
+       at 2, Poisson pulses at least 26 and on average 40 instants apart for
+       5,000 instants and about 80 back-to-back pairs between random blocks,
+       both windows under all pairs, while ``tready`` is high only in the
+       last 49 cycles of every 500. The window (20/64 sample at 16 blocks,
+       5/64 at 32) holds the records near the link's average share, so the
+       coincidence queues fill for whole stall periods and records wait in
+       the windows' output stages while the arrays take further singles,
+       but no single is refused for buffer space. Every record must match
+       the model, and the singles list is reconciled.
+     - 4
    * - ``kgl_top_coinc_loss``
      - 16, 14, 128
      - Trains of 20 bursts, 40 instants apart, in which 13 blocks fire
@@ -879,7 +892,7 @@ and the lines below also name the parts of features that no test runs.
    * - long link backpressure while the delayed window fills
      - ``kgl_top_backlog``, ``kgl_top_long_stall``,
        ``kgl_top_delay_backpressure`` (the delay line fills while the link
-       holds the merge)
+       holds the merge), ``kgl_top_coinc_trickle``
    * - reset in mid-traffic and an access in the first cycle after it
      - ``kgl_top_reset`` (random backpressure), ``kgl_top_reset_stall``
        (packet half sent with ``tready`` low), ``kgl_top_cascade_split`` (one

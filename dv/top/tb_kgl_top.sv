@@ -98,6 +98,7 @@ module tb_kgl_top #(
   `KGL_TOP_TEST(kgl_top_list_shares)
   `KGL_TOP_TEST(kgl_top_accuracy)
   `KGL_TOP_TEST(kgl_top_random)
+  `KGL_TOP_TEST(kgl_top_coinc_trickle)
 
   // Every test starts at time 0, so none has started by now when the name is unknown
   initial begin

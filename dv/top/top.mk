@@ -82,6 +82,8 @@ $(eval $(call top_test,kgl_top_list_shares,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_snapshot_weights,16 14 128,1 2,+snapshot_weights,kgl_top_list_shares))
 $(eval $(call top_test,kgl_top_accuracy,16 14 128,1 2,+accuracy_script=$(abspath dv/pymodel/kgl_accuracy.py)))
 $(eval $(call top_test,kgl_top_random,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_coinc_trickle,16 14 128,1 2 3 4))
+$(eval $(call top_test,kgl_top_coinc_trickle32,32 16 512,3 4,,kgl_top_coinc_trickle))
 
 # One build per configuration
 TOP_BUILDS := $(addprefix top_,$(sort $(TOP_CONFIGS_BUILT)))
