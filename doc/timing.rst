@@ -397,14 +397,14 @@ flow alone, on a shared machine.
      - 183 min
      - pass
    * - ``kgl_lane``
-     - 46,079
+     - 47,351
      - all
      - 0
-     - 273.1
-     - 27.8
-     - 787.8
-     - 14.5
-     - 152 min
+     - 252.8
+     - 24.1
+     - 786.3
+     - 18.3
+     - 47 min
      - pass
    * - ``kgl_coinc``
      - 50,771
@@ -436,7 +436,7 @@ layout of commit 4778814, before the scheduler change and with rows cut 2 um
 around the macros, had WC +333.9 / +35.2 ps and BC +835.6 / +10.3 ps.
 
 The ``kgl_blockbuild`` row is from commit f098847, whose block builder RTL
-is the current one, with ``NUM_CORES=5`` on a shared machine, and its peak
+is the release's, with ``NUM_CORES=5`` on a shared machine, and its peak
 memory was 14.2 GB. Its first run on that RTL stopped in detailed placement
 on three buffers that the resizer had put into a sliver of rows between two
 position table macros, 4.47 um apart with a 2 um halo on each side.
@@ -449,7 +449,7 @@ register into the write data of a calibration macro (20.7 ps). ``kgl_merge``
 has no macro, so the row cut does not change its layout.
 
 The ``kgl_ctrl`` row is from commit a0f9315, whose controller RTL is the
-current one, run with ``NUM_CORES=4`` beside other builds. It is the largest
+release's, run with ``NUM_CORES=4`` beside other builds. It is the largest
 unit laid out so far (8,814 flops), and its peak memory was 17.3 GB, all of
 it in detailed routing, which took 127 minutes for five iterations (14,388
 violations after the first, none after the fifth). The worst setup path at
@@ -458,7 +458,7 @@ frame-mark count capture (7 cells), and the tightest hold path at the fast
 corner is a lane event input straight into its first register (19.6 ps).
 
 The ``kgl_coinc`` row is from commit 05737af, whose coincidence RTL is the
-current one, run with ``NUM_CORES=6`` beside other builds. Its peak memory
+release's, run with ``NUM_CORES=6`` beside other builds. Its peak memory
 was 17.3 GB in detailed routing, which took 68 minutes for five iterations
 (12,077 violations after the first, none after the fifth). The worst setup
 path at the slow corner is the input ``merge_coinc_progress[52]`` into the
@@ -466,14 +466,28 @@ input skid of the delayed window (16 cells), the same path that limits the
 unit in synthesis, and the tightest hold path at the fast corner is a
 setting input straight into its register (21.4 ps).
 
-The ``kgl_lane`` row is from commit e753b7b, whose lane RTL is the current
-one, run with ``NUM_CORES=5`` beside three other layouts and syntheses. Its
-detailed routing took 72 minutes for five iterations (5,801 violations after
-the first, 546 after the second, none after the fifth) and peaked at 14.7
-GB. The worst setup path at the slow corner is a setting input into a CFT
-record register (``ctrl_lane_cfg[418]`` to ``u_cft/cft_record_ts[158]``, 17
-cells), and the tightest hold path at the fast corner is a write data
-register into the history register file of the deconvolution (14.5 ps).
+The ``kgl_lane`` row is from a copy of commit e67cb50 with the lane change
+of efdde35, whose lane RTL is the current one, run with ``NUM_CORES=6``
+beside other builds. Its detailed routing took 25 minutes for five
+iterations (9,650 violations after the first, none after the fifth) and
+peaked at 16.2 GB. The worst setup path at the slow corner is a setting
+input into a CFT record register (``ctrl_lane_cfg[417]`` to
+``u_cft/cft_record_ts[188]``, 17 cells), and the tightest hold path at the
+fast corner is a setting input straight into a hold-off candidate register
+of the arrival logic (``ctrl_lane_cfg[400]`` to
+``u_hitdet/holdoff_candidate_q[5]``, 18.3 ps). The layout of the lane of
+commit e753b7b had WC +273.1 / +27.8 ps and BC +787.8 / +14.5 ps with
+46,079 cells.
+
+The ``kgl_ctrl`` and ``kgl_blockbuild`` rows are of the release RTL. The current ``kgl_ctrl`` (commit 0a58551, with the registered
+walk write strobe and the admission clear at a relock) was run twice with
+``make pnr PNR_UNITS=kgl_ctrl``, with ``NUM_CORES=6`` and then from its
+global route with ``NUM_CORES=4``. Both runs were stopped by the
+out-of-memory killer in the first iterations of detailed routing, at 19.8
+and 19.3 GB beside other builds, so the unit has no routed result. Its
+global route finished, and the flow estimated the worst slack there at
++506.4 ps. The current ``kgl_blockbuild``, with the position and
+calibration writes decided a cycle ahead, was not laid out.
 
 The ``kgl_admit`` row is from commit f098847 as well, with the buffer charge
 that lasts until the release, the hold margin and the row cut, run with
@@ -493,8 +507,8 @@ minutes and peaked at 4.5 GB. The earlier layout of
 commit 7c889a0, without the margin, had WC +411.9 / +19.5 ps and BC +894.9 /
 +19.2 ps.
 
-``make pnr-reset`` passes on every layout of the table: ``kgl_merge`` and
-``kgl_lane`` of commit e753b7b, ``kgl_egress`` of commit 7ecc618,
+``make pnr-reset`` passes on every layout of the table: ``kgl_merge`` of
+commit e753b7b, ``kgl_lane`` of efdde35, ``kgl_egress`` of commit 7ecc618,
 ``kgl_blockbuild`` and ``kgl_admit`` of commit f098847, ``kgl_ctrl`` of
 commit a0f9315 and ``kgl_coinc`` of commit 05737af. Every control output of the routed
 netlist is known at each of the 4 cycles in reset and the 32 cycles after
@@ -850,6 +864,20 @@ column.
      - 5,690
      - 2
      - 134.5
+   * - ``kgl_ctrl``
+     - 0a58551
+     - 184,915
+     - 26,139.2
+     - 33,864
+     - 0
+     - 742.5
+   * - ``kgl_blockbuild``
+     - 0a58551
+     - 56,964
+     - 35,390.4
+     - 8,723
+     - 32
+     - 157.5
 
 The ``kgl_coinc`` row of fcf9fe0 runs on the ring of 32 blocks with the gap
 rule, and its worst path is an input path (``casc_coinc_progress[0]`` into the
@@ -869,7 +897,17 @@ tag error markers, overrange and stuck counts, abandoned instants and signed
 channel threshold, has 49,895 cells, 8,259 flops and a worst setup slack of
 500.6 ps at 16 bits, on an input path from ``ctrl_lane_cfg`` to the
 pedestal difference in ingress. Its worst register-to-register path has
-992.1 ps of slack.
+992.1 ps of slack. The lane of commit 0a58551, whose drain by instants keeps
+the lost steps across an early relock, has 49,869 cells, 8,260 flops and a
+worst setup slack of 481.1 ps at 16 bits, on the input path from
+``ctrl_lane_time_step`` to the owed dead time in ``kgl_hitdet`` (17 cells).
+The ``kgl_ctrl`` rows of 0a58551 have the cascade registers, the registered
+walk write strobes and the admission clear at a relock. At both sizes the
+worst path is the input ``sync`` into the APB read data register (16 cells
+at 16 blocks, 14 at 32), and at 32 blocks the worst register-to-register
+path has 772.2 ps. The ``kgl_blockbuild`` row of 0a58551 has the table
+writes decided a cycle ahead, and its worst path still runs straight
+through the unit.
 
 The worst paths on the newest commit of each unit are these.
 
@@ -880,9 +918,8 @@ The worst paths on the newest commit of each unit are these.
      - Start point and endpoint
      - Cells
    * - ``kgl_lane``
-     - ``ctrl_lane_cfg[430]`` to the read address of the ``u_mwd`` history
-       macro
-     - 19
+     - ``ctrl_lane_time_step`` to ``u_hitdet/dead_owed_q[1]``
+     - 17
    * - ``kgl_blockbuild``
      - ``lane_build_hit_valid[14]`` to ``build_ctrl_idle``, straight through
      - 6
@@ -899,8 +936,8 @@ The worst paths on the newest commit of each unit are these.
      - ``ctrl_egress_share_cfg[294]`` to ``u_snap_sched/deficit_q[58]``
      - 19
    * - ``kgl_ctrl``
-     - ``u_apb/apb_regs_wdata[4]`` to ``ctrl_lane_walk_data[4]``
-     - 3
+     - ``sync`` to ``u_apb/apb_prdata[27]``
+     - 16
 
 On 2ce43ae ``kgl_merge`` missed by 235.9 ps on the path from
 ``admit_merge_head_valid`` through the pop arbiter to
@@ -977,6 +1014,13 @@ evaluation), so the committed ``kgl_coinc`` has no 32-block row yet.
      - 5,690
      - 2
      - 53.4
+   * - ``kgl_ctrl``
+     - 0a58551
+     - 363,377
+     - 51,128.3
+     - 66,073
+     - 0
+     - 760.8
    * - ``kgl_ctrl``
      - 2ce43ae
      - 325,745
@@ -1178,7 +1222,9 @@ At 32 blocks the unit doubles to about 326,000 cells and 61,375 flops on
 either commit. Its worst path (87.8 ps) is the write data register in ``u_apb`` driving 260
 loads through one ``INVx1`` on its way to ``ctrl_lane_walk_data``. That net
 crosses the module boundary unbuffered, which is the pessimism described
-under Running, and at 16 blocks the same path has 613.0 ps.
+under Running, and at 16 blocks the same path has 613.0 ps. On commit
+0a58551 the walk data leaves ``u_apb`` from a register of its own, and the
+unit at 32 blocks has 363,377 cells, 66,073 flops and 760.8 ps of slack.
 
 Not yet run
 -----------
@@ -1187,6 +1233,9 @@ Not yet run
   No routed netlist of ``kgl_top`` exists, and the detailed routing of the
   three largest units takes 14.7 to 17.3 GB, so only one of them can run at
   a time here.
+- The current ``kgl_ctrl`` and ``kgl_blockbuild`` have no layout. The two
+  runs of ``kgl_ctrl`` on commit 0a58551 were stopped by the out-of-memory
+  killer in detailed routing, and ``kgl_blockbuild`` was not started.
 - ``make gate-test`` covers one test on one seed at one build, and only the
   synthesized netlist.
 - Synthesis is timed at the slow corner only. The fast corner and hold are

@@ -176,10 +176,10 @@ names an earlier commit.
 | loss counters made to count by a top-level test against the model | every one | every per-block and coincidence loss counter except `LATE_DROP`, which no legal setting can make count (`kgl_top_late` checks it stays 0 and `kgl_admit_chk` asserts it) | `make test` |
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 33 rows (3 drawn on the new block schedulers): 29 caught, 4 proved equivalent, 0 survive, 0 not run, none waived, on commit dd40354 | `make mutants` |
 | `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | aim of 30 minutes | passed in 68.6 minutes on commit dd40354, beside the detailed routing of two unit layouts: lint 97 clean, test 124 passed and 0 failed, elab 39 clean, formal 16 of 16, coverage 99.6% of lines and 99.1% of branches with 62 of 62 cover points, mutants 29 killed and 4 proved equivalent. The CI run of commit e753b7b, before this release's new tests, took 32.6 minutes on a quiet machine. The later commits change documents and add the `make model` target only | `.ci/run` |
-| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before later changes of `kgl_ctrl`, `kgl_lane` and `kgl_coinc`. On RTL equal to the current one: `kgl_coinc` at 16 blocks +415.3 ps, `kgl_ctrl` at 16 blocks +612.0 ps, the lane at 16 bits +500.6 ps (49,895 cells, commit e6ef8eb), `kgl_egress` at 32 blocks +413.9 ps (commit 7ecc618). With the cascade port: `kgl_cascade` +134.5 ps at 16 blocks and +53.4 ps at 32 (commit d3b365b), `kgl_coinc` at 16 blocks +351.2 ps (commit fcf9fe0); the committed `kgl_coinc` was not run at 32 blocks. See `doc/timing.rst` | `make synth-unit` |
+| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before later changes of `kgl_ctrl`, `kgl_lane`, `kgl_blockbuild` and `kgl_coinc`. On RTL equal to the current one: `kgl_ctrl` +742.5 ps at 16 blocks (184,915 cells) and +760.8 ps at 32 (363,377 cells), `kgl_blockbuild` at 16 blocks +157.5 ps and the lane at 16 bits +481.1 ps (49,869 cells), all four on commit 0a58551, `kgl_egress` at 32 blocks +413.9 ps (commit 7ecc618), `kgl_cascade` +134.5 ps at 16 blocks and +53.4 ps at 32 (commit d3b365b), `kgl_coinc` at 16 blocks +351.2 ps (commit fcf9fe0). The committed `kgl_coinc` was not run at 32 blocks, and `kgl_admit`, `kgl_merge` and `kgl_egress` at 16 blocks were last run on d31a00a. See `doc/timing.rst` | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +396.8 ps, no failing endpoint, 1,179,360 cells, on commit 7ecc618 (release 1.0, before the cascade port; not run with the port) | `make synth` |
-| routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge` (commit e753b7b, 12,836 cells): all, 0, WC +407.7 / +36.5 ps, BC +895.4 / +23.2 ps. `kgl_admit` (commit f098847, 18,923 cells): all, 0, WC +184.8 / +45.7 ps, BC +769.0 / +20.4 ps. `kgl_egress` (commit 7ecc618, 26,878 cells): all, 0, WC +397.7 / +30.1 ps, BC +836.2 / +16.7 ps. `kgl_blockbuild` (commit f098847, 31,458 cells): all, 0, WC +111.7 / +26.4 ps, BC +283.4 / +20.7 ps. `kgl_lane` (commit e753b7b, 46,079 cells): all, 0, WC +273.1 / +27.8 ps, BC +787.8 / +14.5 ps. `kgl_ctrl` (commit a0f9315, 57,636 cells): all, 0, WC +534.9 / +26.3 ps, BC +884.0 / +19.6 ps. `kgl_coinc` (commit 05737af, 50,771 cells): all, 0, WC +187.9 / +24.7 ps, BC +744.3 / +21.4 ps. The RTL of all seven units is the release's, and every run used the shipped `syn/config.mk` | `make pnr` |
-| routed units of the row above started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it, for each of the seven layouts of that row | `make pnr-reset` |
+| routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge` (commit e753b7b, 12,836 cells): all, 0, WC +407.7 / +36.5 ps, BC +895.4 / +23.2 ps. `kgl_admit` (commit f098847, 18,923 cells): all, 0, WC +184.8 / +45.7 ps, BC +769.0 / +20.4 ps. `kgl_egress` (commit 7ecc618, 26,878 cells): all, 0, WC +397.7 / +30.1 ps, BC +836.2 / +16.7 ps. `kgl_blockbuild` (commit f098847, 31,458 cells): all, 0, WC +111.7 / +26.4 ps, BC +283.4 / +20.7 ps. `kgl_lane` (RTL of commit efdde35, equal to the current one, 47,351 cells): all, 0, WC +252.8 / +24.1 ps, BC +786.3 / +18.3 ps. `kgl_ctrl` (commit a0f9315, 57,636 cells): all, 0, WC +534.9 / +26.3 ps, BC +884.0 / +19.6 ps. `kgl_coinc` (commit 05737af, 50,771 cells): all, 0, WC +187.9 / +24.7 ps, BC +744.3 / +21.4 ps. Every run used the shipped `syn/config.mk`. The `kgl_lane` row is of the current RTL, the other six rows of the release's. The current `kgl_ctrl`, `kgl_blockbuild` and `kgl_coinc` have no layout (see Known issues) | `make pnr` |
+| routed units of the row above started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it, for each of the seven layouts of that row (the `kgl_lane` check run again on its new layout) | `make pnr-reset` |
 | synthesized netlists of the seven units at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every control output known after reset | 7 of 7 pass, on commit 6ec8af6 | `make pnr-reset PNR_DIR=build/syn PNR_RESET_STEM=1_2_yosys` |
 | synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every output known after reset | every output known in every cycle of reset and the 32 after it, on commit e97c4b1 | `make gate-reset` |
 | synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, chain test of that size (`kgl_top_sweep_small`) on seed 1 in Verilator | passes one top-level test | passes in full, same stream as the RTL run (59 singles, 22 prompt, 7 frame marks), 851 s wall time, on commit e97c4b1 | `make gate-test` |
@@ -212,7 +212,7 @@ built yet.
   the specification's pulse-pair resolution of 8 instants (6 measured with
   the generator's pulse). Its counters equal the model's, but its accounting
   identity against injected pulses cannot hold and is not checked.
-- `kgl_ctrl` takes about 10,000 cells per block (167,239 at 16 blocks), nearly
+- `kgl_ctrl` takes about 11,000 cells per block (184,915 at 16 blocks), nearly
   all of it per-block settings, counters and frame-mark captures in flops.
   They were not moved into register files, because the apply copies every
   setting of a block and a frame boundary captures every counter in one
@@ -262,16 +262,23 @@ built yet.
   before the stall reaches the merge. A bypass of the hold FIFO with ENABLE clear brought the errors down
   to 6 but let a single leave at or below the ring progress in
   `kgl_cascade_ring`, so it was not kept. Not fixed.
-- `kgl_top_backlog` fails on seed 2 (seed 1 passes) since the coincidence
-  unit moved to the ring, and is in `KNOWN_FAILS`: `a_pairs_complete` of
-  `kgl_coinc_chk` fires. It fails the same with the ring merge replaced by a
-  pass-through. Not diagnosed: either the changed `kgl_coinc` loses a record,
-  or the checker's assumption that a single's records are counted before its
-  window entry is reused no longer holds with the two added evaluate stages.
-  Because a known failure leaves no coverage data, the cover points
-  `kgl_top_cov.c_merge_held_long_stall` and
-  `kgl_ctrl_frame_cov.c_frame_mark_merged`, which only this test reaches, are
-  listed in `COVERAGE_KNOWN_MISS`.
+- `kgl_top_coinc_trickle_wide` runs the dense-pairs case of
+  `kgl_top_coinc_trickle` at the reset window of 32/64 sample and is in
+  `KNOWN_FAILS`. On most seeds the stalled merge refuses singles for buffer
+  space, which the model does not predict, so the run fails its exact
+  comparison with the model although accepted plus refused singles match.
+  The records themselves are checked by `a_pairs_complete` in every run.
+  `kgl_top_coinc_trickle` runs the same case at 20/64 sample, where no single
+  is refused.
+- The layouts of the current `kgl_ctrl` and `kgl_blockbuild` (changed for
+  the registered table write strobes and the admission clear at a relock)
+  are not done. Two runs of `make pnr PNR_UNITS=kgl_ctrl` on commit 0a58551
+  were stopped by the out-of-memory killer in detailed routing (peaks of
+  19.8 and 19.3 GB, beside other builds on a 23 GB machine). Both finished
+  global route, where the flow's estimate of the worst slack was +506.4 ps.
+  `kgl_blockbuild` was not laid out. `make gate-test` and `make gate-reset`
+  were not run on the current RTL. Their rows above name the commits they
+  were measured on.
 - The cover point `kgl_cascade_cov.c_receive_full` (the receive FIFO full)
   is listed in `COVERAGE_KNOWN_MISS`: no test is known to fill the receive
   FIFO, because no two-chip test holds a ring merge long enough while the
