@@ -391,6 +391,10 @@ Tests
        the windows' output stages while the arrays take further singles,
        but no single is refused for buffer space. Every record must match
        the model, and the singles list is reconciled.
+       ``kgl_top_coinc_trickle_wide`` runs the same case at the reset window
+       of 32/64 sample on seeds 1 to 4. It is a known failure, because
+       singles refused for buffer space there leave the model's stream
+       behind.
      - 4
    * - ``kgl_top_coinc_loss``
      - 16, 14, 128

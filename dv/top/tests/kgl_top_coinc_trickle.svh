@@ -17,8 +17,12 @@ task automatic kgl_top_coinc_trickle_body();
   // egress queues for whole stall periods, but the merge never stalls long
   // enough to refuse a single for buffer space, which the model cannot
   // predict.
+  // The window of +window (the reset value 32 in kgl_top_coinc_trickle_wide)
+  // is the input as first reported. There the merge stalls long enough to
+  // refuse singles on most seeds, and the run fails the model comparison.
   localparam int WINDOW = 20 * 256 / (NUM_BLOCKS * NUM_BLOCKS);
 
+  int window;
   int seed;
   int paired;
   int refused;
@@ -26,6 +30,10 @@ task automatic kgl_top_coinc_trickle_body();
 
   name = NUM_BLOCKS == 16 ? "tb_kgl_top_coinc_trickle" :
       $sformatf("tb_kgl_top_coinc_trickle%0d", NUM_BLOCKS);
+  window = WINDOW;
+  if ($value$plusargs("window=%d", window)) begin
+    name = {name, "_wide"};
+  end
   seed = test_seed();
   u_bench.setup(seed, CYCLE_LIMIT);
   u_bench.reset_chip(4);
@@ -33,7 +41,7 @@ task automatic kgl_top_coinc_trickle_body();
 
   // Both windows with all pairs, and every block in bypass sending singles
   void'(kgl_seq_set("energy_shift", ENERGY_SHIFT));
-  void'(kgl_seq_set("window", WINDOW));
+  void'(kgl_seq_set("window", window));
   u_bench.run_sequence("coinc");
   u_bench.run_sequence("blocks");
   u_bench.wait_cycles(SETTLE_CYCLES);
