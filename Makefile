@@ -309,25 +309,25 @@ mutants:
 	  MUTANT_JOBS=$(JOBS) dv/mutants/run.sh $(MUTANT_IDS)
 
 # Coverage: line, branch and cover property points are compiled into every
-# simulation build, and the seed-1 runs of the tests give the data, which is
-# merged and checked against the floor. When make test runs in the same call,
-# make coverage takes its runs, and otherwise it runs seed 1 of every test
-# itself. KGL_COVERAGE=0 builds without coverage (the planted faults do).
+# simulation build, and the run of each test's first seed (seed 1 for nearly
+# every test) gives the data, which is merged and checked against the floor.
+# When make test runs in the same call, make coverage takes its runs, and
+# otherwise it runs those seeds itself. KGL_COVERAGE=0 builds without coverage (the planted faults do).
 KGL_COVERAGE ?= 1
 # A test in KNOWN_FAILS stops early and leaves no data, so it is left out
 COVERAGE_TESTS := $(filter-out $(patsubst tb_%,%,$(KNOWN_FAILS)),$(notdir $(TESTS)))
-COVERAGE_STAMPS := $(foreach test,$(COVERAGE_TESTS),$(BUILD)/sim/$(test)/seed1.pass)
+coverage_seed = $(firstword $(call test_seeds,$(1)))
+COVERAGE_STAMPS := $(foreach test,$(COVERAGE_TESTS),$(BUILD)/sim/$(test)/seed$(call coverage_seed,$(test)).pass)
 COVERAGE_ITEMS := $(foreach test,$(COVERAGE_TESTS),\
-  $(BUILD)/sim/$(test)/seed1.pass:$(call test_top,$(test))/seed=1)
-COVERAGE_DATA := $(foreach test,$(COVERAGE_TESTS),$(BUILD)/sim/$(test)/seed1.dat)
+  $(BUILD)/sim/$(test)/seed$(call coverage_seed,$(test)).pass:$(call test_top,$(test))/seed=$(call coverage_seed,$(test)))
+COVERAGE_DATA := $(foreach test,$(COVERAGE_TESTS),$(BUILD)/sim/$(test)/seed$(call coverage_seed,$(test)).dat)
 COVERAGE_MERGED := $(BUILD)/coverage/merged.dat
 COVERAGE_SOURCES := $(sort $(wildcard dv/checkers/kgl_*_cov.sv)) dv/checkers/kgl_cov_bind.sv
 COVERAGE_FLOOR ?= 90
 
 # Misses listed in the README: lines or branches for the floor of rtl/, and
 # module.label for a cover point
-COVERAGE_KNOWN_MISS ?= kgl_cascade_cov.c_receive_full kgl_top_cov.c_merge_held_long_stall \
-  kgl_ctrl_frame_cov.c_frame_mark_merged
+COVERAGE_KNOWN_MISS ?= kgl_cascade_cov.c_receive_full kgl_top_cov.c_merge_held_long_stall
 
 ifeq ($(KGL_COVERAGE),1)
 VERILATOR_SIM_FLAGS += --coverage-line --coverage-user

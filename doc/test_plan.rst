@@ -1435,7 +1435,8 @@ Coverage
 Every simulation build carries Verilator line, branch and cover property
 points (``--coverage-line --coverage-user``), and each run writes its data
 next to its log (``seed1.dat`` for seed 1). ``make coverage`` merges the data
-of the seed-1 run of every unit, lane, top-level and two-chip test with
+of the first seed's run (seed 1 for all but ``kgl_top_coinc_trickle32``)
+of every unit, lane, top-level and two-chip test with
 ``verilator_coverage``, and ``dv/coverage/kgl_coverage.py`` prints one line
 per RTL folder and one for the whole of ``rtl/``. When ``make test`` runs in
 the same call, as in CI, the coverage target takes its runs. Alone, it runs
@@ -1597,7 +1598,7 @@ change on single chips with ENABLE clear, where both meanings agree.
        (``kgl_top_coinc_loss`` places these cases)
    * - ``kgl_top_cov.c_merge_held_long_stall``
      - merge held by the coincidence unit after 4,096 cycles of link stall
-     - ``kgl_top_backlog``
+     - not hit in the coverage runs (a known miss, see the README)
    * - ``kgl_top_cov.c_singles_list_drop``
      - singles-list entry dropped at the egress
      - ``kgl_top_counters``, ``kgl_top_snapshot`` and 1 more

@@ -127,7 +127,7 @@ SciPy. The Yosys elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOM
 | `make target3` | target 3 at full length (1,000 snapshots per block, two weight sets) |
 | `make target4` | target 4 at full length (200,000 instants of flood) |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` (k-induction or bounded, each file states which) |
-| `make coverage` | line, branch and cover point coverage of the seed-1 run of every test (the runs of `make test` when both run in one call), against the 90% floor and the test plan's cover points |
+| `make coverage` | line, branch and cover point coverage of the run of each test's first seed, seed 1 for all but `kgl_top_coinc_trickle32` (the runs of `make test` when both run in one call), against the 90% floor and the test plan's cover points |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of the rows that name one |
 | `make synth` | synthesis of the full chip and slow-corner timing |
 | `make synth-unit KGL_UNIT=<unit>` | synthesis and slow-corner timing of one unit (`SYN_UNIT_BLOCKS`, `SYN_SAMPLE_WIDTH` and `SYN_MERGE_DEPTH` set its build) |
@@ -279,6 +279,9 @@ built yet.
   `kgl_blockbuild` was not laid out. `make gate-test` and `make gate-reset`
   were not run on the current RTL. Their rows above name the commits they
   were measured on.
+- The cover point `kgl_top_cov.c_merge_held_long_stall` (the merge held
+  through a long link stall) is listed in `COVERAGE_KNOWN_MISS`, because the
+  coverage run of `kgl_top_backlog`, the test meant to reach it, does not.
 - The cover point `kgl_cascade_cov.c_receive_full` (the receive FIFO full)
   is listed in `COVERAGE_KNOWN_MISS`: no test is known to fill the receive
   FIFO, because no two-chip test holds a ring merge long enough while the
