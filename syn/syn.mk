@@ -199,6 +199,7 @@ RESET_HIGH_kgl_egress := m_axis_tready
 RESET_HIGH_kgl_coinc := egress_coinc_prompt_ready egress_coinc_delayed_ready
 RESET_PAYLOAD_kgl_coinc := coinc_egress_prompt coinc_egress_delayed
 RESET_HIGH_kgl_top := m_axis_tready m_casc_tready
+RESET_PAYLOAD_kgl_top := m_casc_tdata
 
 # $(1) module, $(2) netlist, $(3) path and stem of the bench, build and log
 define reset_check
