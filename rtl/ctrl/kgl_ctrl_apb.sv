@@ -398,8 +398,9 @@ module kgl_ctrl_apb
 
   // Each block's strobe is a flop of its own, set in the check cycle for the
   // completion cycle, and the data and index come from flops without reset.
-  // An asserting reset can then only drop the write, never raise one or move
-  // it to another entry, which matters because the walk array is not reset.
+  // A reset whose assertion reaches the control flops within one clock period
+  // can then only drop the write, never raise one or move it to another
+  // entry, which matters because the walk array is not reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_write_q <= '0;
