@@ -101,6 +101,7 @@ module tb_kgl_top #(
   `KGL_TOP_TEST(kgl_top_drain_relock_early)
   `KGL_TOP_TEST(kgl_top_relock_bucket)
   `KGL_TOP_TEST(kgl_top_coinc_trickle)
+  `KGL_TOP_TEST(kgl_top_coinc_quiet_stall)
 
   // Every test starts at time 0, so none has started by now when the name is unknown
   initial begin

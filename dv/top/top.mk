@@ -87,6 +87,8 @@ $(eval $(call top_test,kgl_top_relock_bucket,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_coinc_trickle,16 14 128,1 2 3 4))
 $(eval $(call top_test,kgl_top_coinc_trickle32,32 16 512,3 4,,kgl_top_coinc_trickle))
 $(eval $(call top_test,kgl_top_coinc_trickle_wide,16 14 128,1 2 3 4,+window=32,kgl_top_coinc_trickle))
+$(eval $(call top_test,kgl_top_coinc_quiet_stall,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_coinc_quiet_stall4,4 12 64,1 2,,kgl_top_coinc_quiet_stall))
 
 # One build per configuration
 TOP_BUILDS := $(addprefix top_,$(sort $(TOP_CONFIGS_BUILT)))
