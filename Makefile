@@ -124,8 +124,7 @@ MODEL_CHECKS := model-check wavegen-check target1
 SEEDS ?= 1 2 3
 
 # Failing tests kept in the suite, by top module name (see the README)
-KNOWN_FAILS ?= tb_kgl_top_overload tb_kgl_top_overload_unsynced tb_kgl_top_coinc_trickle_wide \
-  tb_kgl_top_coinc_quiet_stall tb_kgl_top_coinc_quiet_stall4
+KNOWN_FAILS ?= tb_kgl_top_overload tb_kgl_top_overload_unsynced tb_kgl_top_coinc_trickle_wide
 TEST_TIMEOUT ?= 1200
 
 $(foreach test,$(UNIT_TESTS),$(eval TEST_DIR_$(notdir $(test)) := $(test)))

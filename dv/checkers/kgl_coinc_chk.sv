@@ -210,6 +210,13 @@ module kgl_coinc_chk
   // their later single as they leave for the egress, or as they are withheld.
   // The history is cleared while the window is idle, because a time base
   // load can only happen then.
+  //
+  // An entering single takes the lowest free entry. Singles enter in stream
+  // order, so an entry is freed once its single is closed, it is no earlier
+  // partner of a single still open, and the newest stream time is more than
+  // the window past its own. No later single can pair with it then, and no
+  // open count needs it. Stream times are compared throughout, which for a
+  // copy is its delayed time.
   localparam int unsigned HISTORY = 8 * RING_BLOCKS;
   localparam int unsigned HISTORY_W = $clog2(HISTORY);
   localparam int unsigned BLOCK_INDEX_W = $clog2(RING_BLOCKS);
@@ -294,7 +301,14 @@ module kgl_coinc_chk
     } lookup_t;
 
     history_t history_q[HISTORY];
+    logic [HISTORY-1:0] earlier_q[HISTORY];
     logic [SEQ_W-1:0] seq_q;
+    kgl_time_t newest_q;
+    logic entered_q;
+    logic [HISTORY-1:0] needed;
+    logic [HISTORY-1:0] free_entry;
+    logic room;
+    logic [HISTORY_W-1:0] slot;
     logic [SEQ_W-1:0] last_later_q;
     logic [SEQ_W-1:0] last_earlier_q;
     logic record_seen_q;
@@ -368,6 +382,26 @@ module kgl_coinc_chk
     assign pushed = window_report[kind] && window_report_ready[kind];
     assign record = DELAYED ? coinc_egress_delayed : coinc_egress_prompt;
 
+    // Free entries, and the lowest of them for the next single
+    always_comb begin
+      needed = '0;
+      for (int entry = 0; entry < int'(HISTORY); entry++) begin
+        if (history_q[entry].valid && !history_q[entry].checked) begin
+          needed = needed | earlier_q[entry];
+        end
+      end
+      room = 1'b0;
+      slot = '0;
+      for (int entry = int'(HISTORY) - 1; entry >= 0; entry--) begin
+        free_entry[entry] = !history_q[entry].valid || (history_q[entry].checked && !needed[entry] &&
+            time_before(history_q[entry].stream_time + kgl_time_t'(cfg.window), newest_q));
+        if (free_entry[entry]) begin
+          room = 1'b1;
+          slot = HISTORY_W'(entry);
+        end
+      end
+    end
+
     always_comb begin
       entering             = '0;
       entering.valid       = 1'b1;
@@ -411,13 +445,17 @@ module kgl_coinc_chk
     // full, while the array keeps taking singles, so a single is closed only
     // once the window's decided progress has passed its time and none of its
     // records is left in the skid. By then every pair it is the later single
-    // of has been decided, and its records have gone or been withheld.
+    // of has been decided, and its records have gone or been withheld. A
+    // single with no earlier partner is owed nothing, so it is closed as it
+    // enters, and a held decided progress does not keep it open.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         for (int entry = 0; entry < int'(HISTORY); entry++) begin
           history_q[entry].valid <= 1'b0;
         end
         seq_q           <= '0;
+        newest_q        <= '0;
+        entered_q       <= 1'b0;
         record_seen_q   <= 1'b0;
         miscount_q      <= 1'b0;
         lost_q          <= 1'b0;
@@ -465,6 +503,12 @@ module kgl_coinc_chk
           end
         end
 
+        for (int entry = 0; entry < int'(HISTORY); entry++) begin
+          if (free_entry[entry]) begin
+            history_q[entry].valid <= 1'b0;
+          end
+        end
+
         if (window_idle[kind]) begin
           for (int entry = 0; entry < int'(HISTORY); entry++) begin
             if (history_q[entry].valid && !history_q[entry].checked && ((owed_to(
@@ -475,11 +519,15 @@ module kgl_coinc_chk
             history_q[entry].valid <= 1'b0;
           end
           record_seen_q <= 1'b0;
+          entered_q     <= 1'b0;
         end else if (window_enter[kind]) begin
-          history_t added;
-          added = entering;
+          history_t               added;
+          logic     [HISTORY-1:0] earlier_partners;
+          added    = entering;
+          earlier_partners = '0;
           for (int entry = 0; entry < int'(HISTORY); entry++) begin
             if (partners_in_window(history_q[entry], entering, DELAYED)) begin
+              earlier_partners[entry] = 1'b1;
               if (history_q[entry].partners != PARTNERS_MANY) begin
                 history_q[entry].partners <= history_q[entry].partners + 1'b1;
               end
@@ -502,11 +550,16 @@ module kgl_coinc_chk
             end
           end
 
-          if (history_q[seq_q%HISTORY].valid && !history_q[seq_q%HISTORY].checked) begin
+          added.checked = earlier_partners == '0;
+          if (room) begin
+            history_q[slot] <= added;
+            earlier_q[slot] <= earlier_partners;
+          end else begin
             lost_q <= 1'b1;
           end
-          history_q[seq_q%HISTORY] <= added;
-          seq_q <= seq_q + 1'b1;
+          seq_q     <= seq_q + 1'b1;
+          newest_q  <= entering.stream_time;
+          entered_q <= 1'b1;
         end
       end
     end
@@ -548,6 +601,12 @@ module kgl_coinc_chk
 
     a_pairs_complete :
     assert property (@(posedge clk) disable iff (!rst_n) !miscount_q);
+
+    a_enter_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        window_enter[kind] && entered_q && !window_idle[kind] |-> !time_before(
+        window_enter_time[kind], newest_q
+    ));
 
     a_history_room :
     assert property (@(posedge clk) disable iff (!rst_n) !lost_q);
