@@ -1,5 +1,5 @@
-Top-level test plan
-===================
+Test plan
+=========
 
 The top-level tests drive the whole chip, ``kgl_top``, from its ports and check
 everything that comes out against the C reference model. They run with
@@ -103,9 +103,10 @@ where the specification fixes them. Packets of different classes may come in any
 Counters read at the end of a run must equal the model's, with these
 exceptions. Where the model marks a block's buffer split as uncertain, only
 ``ACCEPTED + BUFFER_FULL_DROP`` is compared, and ``LOSS`` is not compared
-because it holds the buffer-full count. ``SINGLES_LIST_DROP`` is
-reconciled instead: for every block with the singles list on, ``ACCEPTED``
-equals the delivered singles-list packets plus ``SINGLES_LIST_DROP``.
+because it holds the buffer-full count. ``SINGLES_LIST_DROP`` is not
+compared with the model. Instead, for every block with the singles list on,
+``ACCEPTED`` must equal the delivered singles-list packets plus
+``SINGLES_LIST_DROP``.
 
 The model releases buffered singles at the merge horizon and knows nothing of
 the link, so a test that stalls the merge tells the model when the merge is
@@ -380,7 +381,8 @@ Tests
        the merge, and the backlog drains when the link returns.
      - 4
    * - ``kgl_top_coinc_trickle``
-     - 16, 14, 128 and 32, 16, 512 (``kgl_top_coinc_trickle32``)
+     - 16, 14, 128 and 32, 16, 512 (``kgl_top_coinc_trickle32``, on seeds
+       3 and 4)
      - Every block in bypass with its singles list on and ``ENERGY_SHIFT``
        at 2, Poisson pulses at least 26 and on average 40 instants apart for
        5,000 instants and about 80 back-to-back pairs between random blocks,
@@ -396,6 +398,19 @@ Tests
        singles refused for buffer space there leave the model's stream
        behind.
      - 4
+   * - ``kgl_top_coinc_quiet_stall``
+     - 16, 14, 128 and 4, 12, 64 (``kgl_top_coinc_quiet_stall4``)
+     - The prompt window alone under all pairs, without the singles list,
+       while ``tready`` stays low. Blocks 0 and 1 fire together 70 times,
+       40 instants apart, so the prompt queue fills and at least three
+       records wait inside the coincidence unit. Then block 2 alone fires
+       20 pulses per block of the build, 60 instants apart, whose singles
+       pair with nothing and pass the prompt window while the records wait.
+       With the link still stopped, the model must have decided all 70
+       records and ``PROMPTS`` must be at least three lower. Then the link
+       is released, and the stream, the counters and the identity must
+       equal the model, with no single refused for buffer space.
+     -
    * - ``kgl_top_coinc_loss``
      - 16, 14, 128
      - Trains of 20 bursts, 40 instants apart, in which 13 blocks fire
@@ -548,12 +563,14 @@ Tests
        block loses nothing. After the backlog drains, a second stall checks
        that the lowered reservation holds again. At the end the accounting
        identity, ``LOSS`` against its parts and no late single on every
-       block.
+       block. A known failure since the cascade port was added (see the
+       README).
      -
    * - ``kgl_top_overload_unsynced``
      - 16, 14, 128
      - ``kgl_top_overload`` without its sync (``+unsynced``), so the commit
        of the changed block meets its lane in the phase that reset left.
+       A known failure, as ``kgl_top_overload``.
      - R9
    * - ``kgl_top_late``
      - 32, 16, 512
@@ -610,7 +627,7 @@ Tests
        on every block with ``QUANTUM_SNAPSHOT`` at 192 and
        ``QUANTUM_SINGLES`` at 64, where the singles list must take 64/256 of
        the delivered beats within 5%.
-     -
+     - R19
    * - ``kgl_top_snapshot_weights``
      - 16, 14, 128
      - The task of ``kgl_top_list_shares`` with ``+snapshot_weights``:
@@ -619,7 +636,7 @@ Tests
        rounds. Each block's share of the snapshot beats must be within 5% of
        its weight share, and for every pair of blocks the beats must stay
        within the model's bound from deficits of 0 to ``8 * w + 32``.
-     -
+     - R19
    * - ``kgl_top_accuracy``
      - 16, 14, 128
      - Target 1 through the whole chip. The isolated-pulse sweep from 5% to
@@ -656,7 +673,7 @@ Tests
        pedestals alone, and a stuck count or status that the model changes
        while the counters are read is left out. ``+positive_thresholds``
        draws the largest threshold in place of each negative one.
-     -
+     - R18
    * - ``kgl_top_cascade_union``
      - 16, 14, 128
      - Both generators run on one seed, so a block and its twin on the other
@@ -773,7 +790,7 @@ on the two-chip bench on seeds 1 and 2. Every value the requirements name for
 the three parameters is built by at least one test in ``make test``: 4, 16
 and 32 blocks, 12, 14 and 16-bit samples, and merge depths of 64, 128 and
 512.
-Review cases 2, R8 and R13 to R15 are covered by the lane tests and case 12
+Review cases 2, R8 and R13 to R17 are covered by the lane tests and case 12
 by the synthesis and layout runs, so no top-level test names them. Cases C1
 to C5 come from the review of the cascade port. Case C4 is covered only in
 part, because no test floods a block on a chip of the ring, so no run checks
@@ -854,7 +871,9 @@ and the lines below also name the parts of features that no test runs.
        ``kgl_top_frame_counts``, ``kgl_top_relock_bucket`` (the bucket at a
        relock)
    * - reserved entries and shared pool
-     - ``kgl_top_overload``, ``kgl_top_overload_unsynced``
+     - ``kgl_top_overload`` and ``kgl_top_overload_unsynced`` (known
+       failures, see the README), ``kgl_top_delay_backpressure``,
+       ``kgl_top_random``
    * - 16-way merge with a watermark
      - every test (records in merged order against the model),
        ``kgl_top_holdoff32`` (32 blocks)
@@ -902,10 +921,12 @@ and the lines below also name the parts of features that no test runs.
        (read in the run as well), ``kgl_top_drain_relock_early`` (dead time
        of drains that lose and regain the lock)
    * - 4 to 32 blocks, 12 to 16 bits, merge depth 64 to 512
-     - ``kgl_top_sweep_small`` (4, 12, 64), ``kgl_top_sweep_mid`` (16, 13,
-       256), ``kgl_top_holdoff32`` and ``kgl_top_late`` (32, 16, 512),
-       ``kgl_top_reconfig`` (32, 12, 64), every other test (16, 14, 128). No
-       test builds 15-bit samples.
+     - ``kgl_top_sweep_small``, ``kgl_top_coinc_quiet_stall4`` and
+       ``kgl_top_cascade_small`` (4, 12, 64),
+       ``kgl_top_sweep_mid`` (16, 13, 256), ``kgl_top_holdoff32``,
+       ``kgl_top_late``, ``kgl_top_coinc_trickle32`` and
+       ``kgl_top_cascade_large`` (32, 16, 512), ``kgl_top_reconfig`` (32, 12,
+       64), every other test (16, 14, 128). No test builds 15-bit samples.
    * - target 1, timing and energy accuracy
      - ``kgl_top_accuracy``, ``kgl_top_chain`` (sweep bit for bit against the
        model)
@@ -988,7 +1009,7 @@ Lane testbench
 --------------
 
 ``tb_kgl_lane`` runs one ``kgl_lane`` against the C model without the rest of
-the chip. It stands in for the controller the way ``kgl_ctrl`` works: a
+the chip. It stands in for the controller the way ``kgl_ctrl`` works. A
 ``COMMIT`` write reaches the model in the cycle it completes, and
 ``ctrl_lane_commit`` is offered from the next commit slot until the lane
 acknowledges it. Every hit record is compared with the model bit for bit,
@@ -1038,6 +1059,16 @@ busy and one lost in a + Heff shows busy up to the loss.
        first or second tag 0 after the apply, or 8 instants after the error.
        The dead time of every round is checked against the Reconfiguration
        rule.
+   * - ``kgl_lane_early_relock``
+     - 1
+     - An idle block that drains by instants from D loses its lock in
+       instant D + 1, D + 2 or D + 3, in every slot (valid low or a wrong
+       tag), and its samples come back at the start of a later instant up
+       to D + 6, at lane skews 0 to 3. The relock can then come before the
+       block stage reaches D. The dead time of every drain, the drain
+       instants received plus the steps while unlocked and the settle, is
+       checked on the lane and in the model against the Reconfiguration
+       rule, and the model's tag errors must equal the rounds.
    * - ``kgl_lane_sync_commit``
      - 1
      - A commit written with a sync accepted in phase 0 to 3 of the same
@@ -1419,8 +1450,10 @@ Cover points
        idle
      - ``kgl_ctrl_casc``, the two-chip tests (accepted)
    * - send FIFO drop, progress packet that passes a waiting single, lost
-       run, receive FIFO full, SPLIT set
+       run, SPLIT set
      - ``kgl_cascade_link``, ``kgl_top_cascade_split`` (SPLIT)
+   * - receive FIFO full
+     - no test is known to reach it (a known miss, see the README)
    * - late drop, time-out while a remote progress is held
      - ``kgl_cascade_ring``, ``kgl_top_cascade_split``,
        ``kgl_top_cascade_stall`` (time-out)
@@ -1438,11 +1471,12 @@ next to its log (``seed1.dat`` for seed 1). ``make coverage`` merges the data
 of the first seed's run (seed 1 for all but ``kgl_top_coinc_trickle32``)
 of every unit, lane, top-level and two-chip test with
 ``verilator_coverage``, and ``dv/coverage/kgl_coverage.py`` prints one line
-per RTL folder and one for the whole of ``rtl/``. When ``make test`` runs in
-the same call, as in CI, the coverage target takes its runs. Alone, it runs
-seed 1 of every test itself from the same builds. ``KGL_COVERAGE=0`` builds
-without the points, as the planted faults do, and a build is redone whenever
-its options change. A line or branch counts as hit when any instance in any
+per RTL folder and one for the whole of ``rtl/``. The tests of
+``KNOWN_FAILS`` are left out, because a failing run stops early and leaves
+no data. When ``make test`` runs in the same call, as in CI, the coverage
+target takes its runs. Alone, it runs those seeds itself from the same
+builds. ``KGL_COVERAGE=0`` builds without the points, as the planted faults
+do, and a build is redone whenever its options change. A line or branch counts as hit when any instance in any
 build reaches it, so the figures count source lines, not instances. Branches
 are the arms of every ``if``, ``case`` and ``?:`` that Verilator instruments.
 The cover properties are in ``dv/checkers/kgl_*_cov.sv``, bound by
@@ -1464,14 +1498,14 @@ the range, each stripped of leading and trailing blanks and joined by
 newlines. When an edit moves or changes an excluded line, the key no longer
 matches and the coverage target fails, naming the key the lines give now.
 The range is then checked again and its numbers and key updated. The file
-holds 15 ranges (111 lines) of three kinds:
+holds 15 ranges (119 lines) of three kinds:
 
 * Constant functions that only compute a ``localparam`` (the macro choice of
   the two RAM wrappers and the reciprocal seed table of ``kgl_build_anger``).
   They run while the design elaborates and never in simulation.
 * Function branches that end in ``return``. Verilator 5.052 never counts such
   a branch, however often it runs, as
-  ``dv/tests/cases/verilator_return_coverage.sv`` shows in 20 lines. Once a
+  ``dv/tests/cases/verilator_return_coverage.sv`` shows in 23 lines. Once a
   function assigns its result instead of returning, its exclusion can go.
 * Arms that no legal state or request reaches: the default arms of two reset
   state machines, the walk table and absent block requests at the block
@@ -1484,13 +1518,15 @@ Cover properties
 ^^^^^^^^^^^^^^^^
 
 Every cover point of the table above is one or more cover properties, and the
-lane cases add a few of their own. The Hit column gives the tests whose seed-1
+lane cases add a few of their own. The Hit column gives the tests whose
 coverage run hit the property.
 
-No coverage run since the cascade port came in is recorded here. For the
-properties of the port (those of ``kgl_cascade_cov`` and the three new ones of
-the controller) the Hit column therefore names the tests whose code drives
-the case, and says "not yet known" where only the traffic decides.
+No per-test result of a coverage run since the cascade port came in is
+recorded here. Those runs miss the two properties of ``COVERAGE_KNOWN_MISS``
+(see the README), and the Hit column of each says so. For the other
+properties of the port (those of ``kgl_cascade_cov`` and the three new ones
+of the controller) the Hit column names the tests whose code drives the
+case, and says "not yet known" where only the traffic decides.
 ``c_sync_accepted`` has changed its meaning, because with ENABLE set a sync is
 now accepted only while PEER_IDLE is set. Its tests were measured before that
 change on single chips with ENABLE clear, where both meanings agree.
@@ -1705,7 +1741,7 @@ change on single chips with ENABLE clear, where both meanings agree.
      - ``kgl_cascade_link``
    * - ``kgl_cascade_cov.c_receive_full``
      - receive FIFO full (16 singles)
-     - ``kgl_cascade_link``
+     - not hit in the coverage runs (a known miss, see the README)
    * - ``kgl_cascade_cov.c_late_drop``
      - remote single dropped as late
      - ``kgl_cascade_ring``, ``kgl_top_cascade_split``
@@ -1732,13 +1768,13 @@ change on single chips with ENABLE clear, where both meanings agree.
 Measured coverage
 ^^^^^^^^^^^^^^^^^
 
-The figures below come from an earlier measurement, when ``make test`` held 29
-tests (8 unit, 8 lane and 13 top-level). Every one of them was built with
+The figures below were recorded with commit 670d5a9, when ``make test`` held
+29 tests (8 unit, 8 lane and 13 top-level). Every one of them was built with
 coverage and run once on seed 1, with the commands that ``make coverage``
 uses, and every run passed. The README gives the figures of the latest
-``make coverage``. The RTL of three files (``kgl_hitdet``, ``kgl_lane`` and
-``kgl_ctrl_time``) changed between those builds, so for each of them only the
-builds of its most common version were counted. Counting every build instead
+recorded ``make coverage``. The RTL of three files (``kgl_hitdet``,
+``kgl_lane`` and ``kgl_ctrl_time``) changed between those builds, so for each
+of them only the builds of its most common version were counted. Counting every build instead
 gives 99.4% of lines and 98.6% of branches.
 
 .. list-table::
@@ -1785,8 +1821,9 @@ was hit later, in a coverage build of ``kgl_top_long_stall`` and
 ``kgl_top_coinc_loss`` alone on seed 1, which the figures here do not
 include. ``kgl_top_coinc_loss`` also reaches the ``DELAY_LINE_DROPS`` line of
 ``kgl_ctrl_counters`` there. ``c_commit_block_buffered`` was hit later as
-well, by ``kgl_top_reconfig`` in a coverage run of its own on seed 1. The lines and branches that no run reaches are
-these:
+well, by ``kgl_top_reconfig`` in a coverage run of its own on seed 1. The
+lines and branches that no run reached are these. Their line and branch
+numbers are those of the files at commit 670d5a9, not of the current ones.
 
 .. list-table::
    :header-rows: 1
@@ -1879,25 +1916,26 @@ CI time
 -------
 
 ``.ci/run`` installs SciPy and runs ``make -k lint test elab formal coverage
-mutants`` with ``JOBS`` set to the number of cores. Nearly all of its time goes
-into Verilator builds. A top-level build at 16 blocks compiles about 33 MB of
-C++ and takes about 275 s of CPU time, and the 32-block builds take longer,
-while a top-level run takes 4 to 233 s of CPU time. So every top-level and lane
-configuration is built once and shared by its tests, the coverage data is
-taken from the runs of ``make test``, and each planted fault builds only the
-configuration of its own test. ``make test`` now builds 15 times (4 top-level,
-3 lane and 8 unit configurations) where it built 30 times, ``make coverage``
-builds nothing where it built all 30 again, and ``make mutants`` still builds
-once per row that runs a test (26 rows) and runs 4 proofs. The cascade port
-adds three unit builds and three two-chip builds (4, 16 and 32 blocks per
-chip), which none of the times below includes.
+mutants`` with ``JOBS`` set to the number of cores. Nearly all of its time
+goes into Verilator builds. A top-level build at 16 blocks compiles about 33
+MB of C++ and takes about 275 s of CPU time, and the 32-block builds take
+longer, while a top-level run takes 4 to 233 s of CPU time. So every
+top-level, two-chip and lane configuration is built once and shared by its
+tests, the coverage data is taken from the runs of ``make test``, and each
+planted fault builds only the configuration of its own test. ``make test``
+builds 23 times (5 top-level, 3 two-chip, 3 lane and 12 unit configurations),
+``make coverage`` builds nothing, and ``make mutants`` builds once per row
+that runs a test (37 rows) and runs 4 proofs. The times below were taken when
+``make test`` built 15 times (4 top-level, 3 lane and 8 unit configurations)
+and 26 rows ran a test. Before that, the tests built 30 times and the coverage
+target built all 30 again.
 
 Coverage slows a top-level run by 1.25 to 1.8 times in CPU time (about 1.45
 for most tests, measured against the same runs without it). The runs of
 ``make test`` took 916 s of CPU time with coverage, so the points cost them
 about 290 s. That is about one 16-block top-level build, and a separate
-coverage pass would add 15 builds and 29 runs, so we keep the points in every
-simulation build.
+coverage pass would have added 15 builds and 29 runs, so we keep the points in
+every simulation build.
 
 The table gives the wall time of each target of ``.ci/run`` in fresh clones
 with an empty ``HOME`` on an 8-core machine, taken from the times at which
@@ -1907,9 +1945,9 @@ builds loaded the machine (its test target was stopped after 47 minutes,
 with 25 of its 30 builds done). The two runs of the current structure were
 made on commits 9618cb2 and 6cdfa1d with ``JOBS=8``. No layout ran then, but
 a gate-level synthesis with two cores ran beside the first, and its
-netlist flattening and gate-level build beside the second. In the first run
-the 4-block build failed on a test that indexed block 6 (fixed in the next
-commit), so its two short runs are missing there.
+netlist flattening and gate-level build beside the second. The 4-block
+build did not compile on 9618cb2, so the two runs of ``kgl_top_sweep_small``
+are missing from that column.
 
 .. list-table::
    :header-rows: 1
@@ -1954,8 +1992,9 @@ time.
 Results
 -------
 
-The nine tests in the table below were run on seeds 1 and 2 in one build of
-the working tree, at the length that ``make test`` runs them:
+The nine tests in the table below were run on seeds 1 and 2, at the length
+that ``make test`` runs them, on a build whose commit was not recorded. The
+figures were recorded with commit ecfdc77.
 
 .. list-table::
    :header-rows: 1
@@ -2002,8 +2041,8 @@ the working tree, at the length that ``make test`` runs them:
      - pass
      - 76 hits, 68 singles (59 delivered)
 
-Target 2 at full length (``make targets``, 10,000 singles) gave, on the RTL
-of commit 7ecc618, which the later commits leave unchanged:
+Target 2 at full length (``make targets``, 10,000 singles) gave these
+figures on commit 7ecc618, whose RTL is that of release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -2034,15 +2073,9 @@ of commit 7ecc618, which the later commits leave unchanged:
      - 3,633 + 931 = 4,564
      - 3,687 + 828 = 4,515
 
-The energy offsets of earlier runs came from the commit-to-apply timing,
-which the specification now makes exact, and a hit with a small negative
-channel energy lost its single in the block builder. A pulse after a larger
-one is no longer lost, because arrivals are detected on the deconvolved step.
-
 The snapshot and isolation tests pass on seed 1 and the reconfiguration
 test on seeds 1 and 2, at the length that ``make test`` runs them. The full
-target runs gave these figures, on the RTL of commit 7ecc618 except where a
-row says otherwise:
+target runs gave these figures, also on commit 7ecc618.
 
 .. list-table::
    :header-rows: 1
@@ -2077,7 +2110,8 @@ row says otherwise:
 The tests that the feature table added were run on seeds 1 and 2 at the
 length that ``make test`` runs them, and every run passed. The rows of
 ``kgl_top_list_shares`` and ``kgl_top_snapshot_weights`` are from a build of
-commit 2c09856, the others from an earlier one:
+commit 2c09856. The others were recorded with commit f41910c, from a build
+whose commit was not recorded.
 
 .. list-table::
    :header-rows: 1
@@ -2412,8 +2446,12 @@ The checkers carry these properties as concurrent assertions:
        ``a_pairs_complete`` (every single has had all its owed pairs, and
        no more, once the window's decided progress has passed it and none
        of its records waits in the output skid), ``a_skid_records`` and
-       ``a_report_known``, ``a_history_room`` and ``a_enter_energy``, which
-       keep the check itself sound
+       ``a_report_known``, ``a_enter_order``, ``a_history_room`` and
+       ``a_enter_energy``, which keep the check itself sound. A single keeps
+       its history entry until it is closed, no open single can still pair
+       with it and the newest single is more than the window past it, so a
+       record held behind a stopped link does not push out entries that a
+       count still needs
    * - ``kgl_egress_chk``
      - ``a_prompt_record`` and ``a_delayed_record`` (every coincidence
        packet carries the next accepted record, beat for beat),
@@ -2430,15 +2468,17 @@ The checkers carry these properties as concurrent assertions:
        stream at the input of ``kgl_coinc``
 
 Table writes at reset
-~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^
 
 The walk, position and calibration tables have no reset, and an asserting
 ``rst_n`` reaches the flops at different times within the reset tree's skew.
 ``make elab`` therefore runs ``syn/table_writes.tcl`` on ``kgl_top`` at 4
-blocks, 12-bit samples and merge depth 64. It finds the 12 table RAMs (fewer
-stops the check) and, for each write enable, proves with Yosys ``sat`` over
-two steps that no subset of the asynchronously reset flops taking its reset
-value can raise the enable from 0, with every flop, input and RAM read free.
+blocks, 12-bit samples and merge depth 64. It must find exactly one walk,
+one position and one calibration RAM per block (12 at this size), each with
+one write port, and any other count stops the check. For each write enable
+it proves with Yosys ``sat`` over two steps that no subset of the
+asynchronously reset flops taking its reset value can raise the enable from
+0, with every flop, input and RAM read free.
 It also shows that each enable can rise at all. Every other RAM is left out,
 because reset empties or refills it before anything reads it. All 12
 enables pass.

@@ -101,7 +101,7 @@ Running
      - 128
      - ``MERGE_DEPTH`` of ``synth`` and ``synth-unit``
    * - ``PNR_UNITS``
-     - all seven units, smallest first
+     - every unit but ``kgl_cascade``, smallest first
      - the units that ``pnr`` lays out
    * - ``PNR_BLOCKS``
      - 4
@@ -170,17 +170,18 @@ Layout
 ------
 
 The whole chip is far past the 40,000 cells that one layout run can take
-here, so ``make pnr`` lays out the seven units one by one at the smallest
+here, so ``make pnr`` lays out the units one by one at the smallest
 legal build: 4 blocks, 12-bit samples and a merge depth of 64. Each unit is
 taken whole. It runs the full flow (``finish``) from a clean start, with the
 same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis, so every
 port has its own minimum and maximum delay. The units go in order of their
 cell count after synthesis at that size (``kgl_merge``, ``kgl_admit``,
 ``kgl_egress``, ``kgl_blockbuild``, ``kgl_lane``, ``kgl_ctrl``,
-``kgl_coinc``), which is listed under Results. The lane has no block count,
+``kgl_coinc``), which is listed under Results. ``kgl_cascade`` is not in
+``PNR_UNITS`` and has not been laid out. The lane has no block count,
 and at 4 blocks ``kgl_ctrl`` and ``kgl_coinc`` are the smallest they can be,
-so these three are laid out past 40,000 cells. Note that a layout needs
-about 18 GB at 60,000 cells, so only one runs at a time.
+so these three are laid out past 40,000 cells. Their detailed routing took
+16.2 to 20.0 GB, so only one of them runs at a time.
 
 A unit passes when all of the following hold:
 
@@ -206,7 +207,7 @@ Netlist simulation
 A release is signed off on a netlist that passes one top-level test and,
 started from X, leaves reset with every control output known. Both run on
 ``kgl_top`` synthesized at the layout size, and the reset check also runs
-on the routed netlist of every unit.
+on the routed netlist of every unit of ``PNR_UNITS``.
 
 Top-level test on the netlist
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -245,11 +246,13 @@ netlist has no such modules or nets. That includes ``kgl_top_model_chk``,
 which compares lane hits and built singles with the model inside
 ``kgl_blockbuild``. A wrong hit or single that reaches the stream still
 fails the test there, but one that is dropped on the way is no longer seen.
-``kgl_top_chk`` binds to ``kgl_top`` but also reads three internal nets, so
-the gate build binds it to the ports alone (``syn/kgl_top_gate_bind.sv``).
-It takes ``rst_n`` in place of the synchronized reset, which starts its
-checks two cycles early while the outputs are still held quiet, and its
-drain check (``a_apply_after_drain``) has no drain to look at.
+``kgl_top_chk`` binds to ``kgl_top`` but also reads eight internal nets, so
+the gate build binds it to the ports alone (``syn/kgl_top_gate_bind.sv``)
+and ties those inputs off. It takes ``rst_n`` in place of the synchronized
+reset, which starts its checks two cycles early while the outputs are still
+held quiet. Its drain check (``a_apply_after_drain``) and its admission
+clear checks (``a_clear_after_singles`` and ``a_relock_clear_before_hits``)
+have nothing to look at there, so they do not run on the netlist.
 
 Reset from X
 ^^^^^^^^^^^^
@@ -281,8 +284,8 @@ set. Both lists are in ``syn/syn.mk`` (``RESET_HIGH_<module>`` and
      - Inputs held at one
      - Outputs left out
    * - ``kgl_top``
-     - ``m_axis_tready``
-     - none
+     - ``m_axis_tready``, ``m_casc_tready``
+     - ``m_casc_tdata``
    * - ``kgl_merge``
      - ``coinc_merge_single_ready``
      - ``merge_coinc_single``, ``merge_egress_single``
@@ -303,7 +306,7 @@ set. Both lists are in ``syn/syn.mk`` (``RESET_HIGH_<module>`` and
        (the walk table is never reset)
    * - ``kgl_ctrl``
      - none
-     - none
+     - ``ctrl_lane_walk_data``
    * - ``kgl_coinc``
      - ``egress_coinc_prompt_ready``, ``egress_coinc_delayed_ready``
      - ``coinc_egress_prompt``, ``coinc_egress_delayed``
@@ -377,24 +380,24 @@ flow alone, on a shared machine.
      - 190 min
      - pass
    * - ``kgl_blockbuild``
-     - 31,458
+     - 31,699
      - all
      - 0
-     - 111.7
-     - 26.4
-     - 283.4
-     - 20.7
-     - 114 min
+     - 163.5
+     - 58.0
+     - 312.4
+     - 17.2
+     - 37 min
      - pass
    * - ``kgl_ctrl``
-     - 57,636
+     - 64,250
      - all
      - 0
-     - 534.9
-     - 26.3
-     - 884.0
-     - 19.6
-     - 183 min
+     - 522.0
+     - 19.2
+     - 887.3
+     - 17.1
+     - 50 min
      - pass
    * - ``kgl_lane``
      - 47,351
@@ -435,27 +438,40 @@ than the estimates that CTS and global route repair against, so
 layout of commit 4778814, before the scheduler change and with rows cut 2 um
 around the macros, had WC +333.9 / +35.2 ps and BC +835.6 / +10.3 ps.
 
-The ``kgl_blockbuild`` row is from commit f098847, whose block builder RTL
-is the release's, with ``NUM_CORES=5`` on a shared machine, and its peak
-memory was 14.2 GB. Its first run on that RTL stopped in detailed placement
-on three buffers that the resizer had put into a sliver of rows between two
-position table macros, 4.47 um apart with a 2 um halo on each side.
-``syn/config.mk`` now cuts rows 3 um around every macro
-(``MACRO_ROWS_HALO_X`` and ``_Y``), one more than the placement halo, and the
-second run passed. Its worst setup path at the slow corner runs straight
-through the unit (``lane_build_hit_valid[0]`` to ``build_ctrl_idle``, 5
-cells), and the tightest hold path at the fast corner is a table write
-register into the write data of a calibration macro (20.7 ps). ``kgl_merge``
-has no macro, so the row cut does not change its layout.
+The ``kgl_blockbuild`` row is from commit 52f309f, whose block builder RTL
+is the current one, with the position and calibration writes decided a
+cycle ahead. It ran with ``NUM_CORES=6`` beside the gate-level checks, and
+its detailed routing took 40 minutes for five iterations (6,938 violations
+after the first, none after the fifth) and peaked at 13.9 GB.
+``syn/config.mk`` cuts rows 3 um around every macro (``MACRO_ROWS_HALO_X``
+and ``_Y``), one more than the placement halo, because with rows cut at the
+halo the resizer once put buffers into a sliver of rows between two
+position table macros that the detailed placer could not legalize. The
+worst setup path at the slow corner runs straight through the unit
+(``lane_build_hit_valid[1]`` to ``build_ctrl_idle``, 5 cells), and the
+tightest hold path at the fast corner is a calibration write enable
+register into the write enable of its macro (17.2 ps). The layout of the
+release block builder (commit f098847, 31,458 cells) had WC +111.7 /
++26.4 ps and BC +283.4 / +20.7 ps. ``kgl_merge`` has no macro, so the row
+cut does not change its layout.
 
-The ``kgl_ctrl`` row is from commit a0f9315, whose controller RTL is the
-release's, run with ``NUM_CORES=4`` beside other builds. It is the largest
-unit laid out so far (8,814 flops), and its peak memory was 17.3 GB, all of
-it in detailed routing, which took 127 minutes for five iterations (14,388
-violations after the first, none after the fifth). The worst setup path at
-the slow corner runs from the input ``egress_ctrl_frame_taken`` into a
-frame-mark count capture (7 cells), and the tightest hold path at the fast
-corner is a lane event input straight into its first register (19.6 ps).
+The ``kgl_ctrl`` row is from commit 0a58551, whose controller RTL is the
+current one but for a comment, with the registered walk write strobe, the admission clear at
+a relock and the cascade registers. It is the largest unit laid out (9,706
+flops). Its detailed routing peaked at 20.0 GB, which is more than this
+machine can give beside any other build, so it was run alone with
+``NUM_CORES=6``. The flow was resumed at detailed routing from the global
+route of a run that the out-of-memory killer had stopped there, with the
+same RTL and configuration, and the runtime is the sum of the stage logs.
+Detailed routing took 30 minutes for seven iterations (16,224 violations
+after the first, none after the seventh). The worst setup path at the slow
+corner runs from the input ``egress_ctrl_frame_taken`` into a frame-mark
+count capture (``u_frame/current_counts_q[341]``, 8 cells), and the
+tightest hold path at the fast corner is a cascade event input straight
+into its first register (``casc_ctrl_events[1]`` to
+``u_counters/casc_events_s1_q[1]``, 17.1 ps). The layout of the release
+controller (commit a0f9315, 57,636 cells) had WC +534.9 / +26.3 ps and BC
++884.0 / +19.6 ps, with a peak of 17.3 GB.
 
 The ``kgl_coinc`` row is from commit 05737af, whose coincidence RTL is the
 release's, run with ``NUM_CORES=6`` beside other builds. Its peak memory
@@ -479,17 +495,7 @@ of the arrival logic (``ctrl_lane_cfg[400]`` to
 commit e753b7b had WC +273.1 / +27.8 ps and BC +787.8 / +14.5 ps with
 46,079 cells.
 
-The ``kgl_ctrl`` and ``kgl_blockbuild`` rows are of the release RTL. The current ``kgl_ctrl`` (commit 0a58551, with the registered
-walk write strobe and the admission clear at a relock) was run twice with
-``make pnr PNR_UNITS=kgl_ctrl``, with ``NUM_CORES=6`` and then from its
-global route with ``NUM_CORES=4``. Both runs were stopped by the
-out-of-memory killer in the first iterations of detailed routing, at 19.8
-and 19.3 GB beside other builds, so the unit has no routed result. Its
-global route finished, and the flow estimated the worst slack there at
-+506.4 ps. The current ``kgl_blockbuild``, with the position and
-calibration writes decided a cycle ahead, was not laid out.
-
-The ``kgl_admit`` row is from commit f098847 as well, with the buffer charge
+The ``kgl_admit`` row is from commit f098847, with the buffer charge
 that lasts until the release, the hold margin and the row cut, run with
 ``NUM_CORES=3`` beside other builds. Its peak memory was 6.8 GB. The worst
 setup path at the slow corner is the horizon into the buffer's second-head
@@ -509,52 +515,31 @@ commit 7c889a0, without the margin, had WC +411.9 / +19.5 ps and BC +894.9 /
 
 ``make pnr-reset`` passes on every layout of the table: ``kgl_merge`` of
 commit e753b7b, ``kgl_lane`` of efdde35, ``kgl_egress`` of commit 7ecc618,
-``kgl_blockbuild`` and ``kgl_admit`` of commit f098847, ``kgl_ctrl`` of
-commit a0f9315 and ``kgl_coinc`` of commit 05737af. Every control output of the routed
+``kgl_blockbuild`` of commit 52f309f, ``kgl_admit`` of commit f098847,
+``kgl_ctrl`` of commit 0a58551 and ``kgl_coinc`` of commit 05737af. Every control output of the routed
 netlist is known at each of the 4 cycles in reset and the 32 cycles after
 it.
 
 Netlist checks
 ^^^^^^^^^^^^^^
 
-On commit e97c4b1, whose RTL is the release's, ``make gate-test`` and
-``make gate-reset`` both pass. The netlist at the layout size holds 347,310
-cells. The chain test ran in full on it with the same stream as the RTL run
-(59 singles, 22 prompt coincidences, 7 frame marks and 254 beats) in 851 s
-of wall time beside three layouts, and every output was known in every
-cycle of reset and the 32 after it. The paragraphs below describe the
-earlier runs.
+On commit 52f309f, whose RTL is the current one but for a comment,
+``make gate-test`` and ``make gate-reset`` both pass. The netlist at the
+layout size holds 445,954 cells and 42 RAM macros. The chain test ran in
+full on it with the same stream as the RTL run of the same commit (59
+singles, 22 prompt coincidences, 7 frame marks and 254 beats) in 906 s of
+wall time, and the whole target took 75 minutes beside the layout of
+``kgl_blockbuild``, with a peak of 6.3 GB in the Verilator build of the
+gate-level bench. Every output of the netlist but ``m_casc_tdata`` was known in every
+cycle of reset and the 32 after it.
 
-``make gate-reset`` on commit 6ec8af6 passes. Every output of the
-synthesized ``kgl_top`` (all 100 bits, none left out) is known at each of
-the 4 cycles in reset and the 32 after it. The run took 85 s, nearly all of
-it for Icarus to compile the netlist. The synthesis of ``kgl_top`` at the
-layout size in ``build/syn/gate`` took 15 minutes with ``NUM_CORES=2`` on a
-shared machine, and its netlist holds 345,713 cells and 40 RAM macros.
-
-``make pnr-reset PNR_DIR=$PWD/build/syn PNR_RESET_STEM=1_2_yosys`` on
-commit 6ec8af6 passes on the synthesized netlists of all seven units at the
-layout size, with the outputs listed above left out, in 62 s. The build folder of that run held no routed netlist yet, so
-``make pnr-reset`` itself failed on all seven units there. The routed
-``kgl_merge`` of the layout above passed the earlier single-unit bench of
-829f788, which checked the same outputs in the same sequence.
-
-``make gate-test JOBS=2`` passed on the RTL of commit 4778814, before the
-lane change of 569efb3, when the chain test at this size was still a build
-of its own (``tb_kgl_top_sweep_small``). It ran in full on the netlist
-(15,200 instants of sweep, 313 us of simulated time) with no error, and the
-stream carried the same 59 singles, 22 prompt coincidences, 7 frame marks
-and 254 beats as the RTL run. The run took 259 s of wall time, against 4 s
-for the RTL, so no shortened run was needed. Flattening the netlist took
-2.5 minutes and 3.5 GB, Verilator 7.5 minutes and 4.5 GB, and the C++
-build about 2 minutes. On commit 6ec8af6 the target synthesized and
-flattened the current RTL, but both times its Verilator build was started
-it was stopped when the shared machine ran short of memory. The test then
-passed on commit 0b1dde8 (355 s), and on commit f86719d, with the lane,
-control and coincidence changes of that commit, it passed again with the
-same stream in 580 s beside two layouts and a CI run. The whole target took
-65 minutes there, 25 of them for the Verilator build, and ``make
-gate-reset`` passed on the same netlist.
+On commit e97c4b1, whose RTL is the release's, both targets passed as well,
+on a netlist of 347,310 cells, with the same stream in 851 s of wall time.
+Flattening the netlist into gates took 2.5 minutes and 3.5 GB on commit
+4778814. ``make pnr-reset
+PNR_DIR=$PWD/build/syn PNR_RESET_STEM=1_2_yosys`` on commit 6ec8af6 passed
+on the synthesized netlists of all seven units at the layout size, with the
+outputs listed above left out, in 62 s.
 
 Full chip
 ^^^^^^^^^
@@ -634,18 +619,19 @@ input path has 1,003.5 ps and the worst output path 1,059.2 ps. The run took
 141 minutes with ``NUM_CORES=2`` beside three layouts, and its peak memory
 was 4.3 GB. The 16 lanes come out between 43,772 and 44,368 cells, because
 the hierarchy is kept as described above and each lane is synthesized on its
-own. On commit 8f3d9ce, before the later lane, admission, coincidence and
+own. On commit 8f3d9ce, before the later lane, controller, admission, coincidence and
 egress changes, the full chip had 1,173,531 cells and 390.1 ps of slack.
 
-On d31a00a the same run failed on three outputs. ``kgl_top`` gated
-``apb_pready``, ``apb_pslverr`` and ``m_axis_tvalid`` with the synchronized
-reset, whose net drives 55,038 pins through one inverter because synthesis
-does not buffer it, and ``apb_pready`` missed by 102,986.3 ps. Even after
-buffering, the gates would have waited for the whole reset tree. The three
-gates now take their reset from a second synchronizer
-(``u_port_reset_sync``) with a fanout of three, which synthesis keeps as a
-module of its own. On 2ce43ae, before the lane changes and before the
-gates, the full chip had 1,134,962 cells and 445.6 ps of slack.
+``kgl_top`` holds its handshake outputs low in reset with a gate on each
+(``apb_pready``, ``apb_pslverr`` and ``m_axis_tvalid``, and with the cascade
+port ``m_casc_tvalid`` and ``s_casc_tready``). The gates take their reset
+from a second synchronizer, ``u_port_reset_sync``, which drives nothing else
+and which synthesis keeps as a module of its own. They do not use the
+synchronized reset of the rest of the chip, because that net drives about
+55,000 pins at 16 blocks and synthesis does not buffer it, and even once
+buffered it would hold the output paths for the whole reset tree. On
+2ce43ae, before the lane changes and before the gates, the full chip had
+1,134,962 cells and 445.6 ps of slack.
 
 Units at the layout size
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -909,45 +895,62 @@ path has 772.2 ps. The ``kgl_blockbuild`` row of 0a58551 has the table
 writes decided a cycle ahead, and its worst path still runs straight
 through the unit.
 
-The worst paths on the newest commit of each unit are these.
+The worst paths of the newest run of each unit at 16 blocks (the lane at
+16 bits) are these. The ``kgl_blockbuild`` run of 0a58551 recorded only
+that its worst path runs straight through the unit, so that row gives the
+path of the run of c65f04a.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Start point and endpoint
      - Cells
    * - ``kgl_lane``
+     - 0a58551
      - ``ctrl_lane_time_step`` to ``u_hitdet/dead_owed_q[1]``
      - 17
    * - ``kgl_blockbuild``
+     - c65f04a
      - ``lane_build_hit_valid[14]`` to ``build_ctrl_idle``, straight through
      - 6
    * - ``kgl_admit``
+     - c65f04a
      - ``ctrl_admit_horizon[0]`` to ``at_horizon_s7``
      - 25
    * - ``kgl_merge``
+     - 074fb0d
      - ``ctrl_merge_horizon[0]`` to ``horizon_before_q[46]``
      - 13
+   * - ``kgl_cascade``
+     - d3b365b
+     - ``ctrl_casc_time_count`` to the registered split horizon of the
+       receive side
+     - 18
    * - ``kgl_coinc``
-     - ``merge_coinc_progress[11]`` to the input skid of ``u_delayed``
-     - 19
+     - fcf9fe0
+     - ``casc_coinc_progress[0]`` to the input skid of ``u_delayed``
+     - not recorded
    * - ``kgl_egress``
+     - 1d36e1e
      - ``ctrl_egress_share_cfg[294]`` to ``u_snap_sched/deficit_q[58]``
      - 19
    * - ``kgl_ctrl``
+     - 0a58551
      - ``sync`` to ``u_apb/apb_prdata[27]``
      - 16
 
-On 2ce43ae ``kgl_merge`` missed by 235.9 ps on the path from
+``kgl_merge`` drives its pop outputs to the admission unit from flops,
+because a path straight through a unit has only the 444 ps between the two
+port budgets. Its rows of 2ce43ae predate the flops and miss on the path from
 ``admit_merge_head_valid`` through the pop arbiter to
-``merge_admit_pop_block`` (14 cells, 5 failing endpoints). Straight through
-a unit, a path has only the 444 ps left between the two port budgets. The
-pop outputs now come from flops, and the unit meets the clock. In the full
-chip the same path ran from register to register and met with 495.1 ps.
-On 2ce43ae the lane's worst path was the hold-off in ``kgl_hitdet``
-(``ctrl_lane_cfg[429]`` to ``heff_q[5]``, 20 cells). Its candidates are
-registered now.
+``merge_admit_pop_block``, by 235.9 ps at 16 blocks (14 cells, 5 failing
+endpoints) and by 306.1 ps at 32. In the full chip of 2ce43ae the same path
+ran from register to register and met with 495.1 ps. The lane row of
+2ce43ae predates the registered hold-off candidates of ``kgl_hitdet``, and
+its worst path is the hold-off (``ctrl_lane_cfg[429]`` to ``heff_q[5]``, 20
+cells).
 
 Units at 32 blocks
 ^^^^^^^^^^^^^^^^^^
@@ -957,10 +960,8 @@ the egress block scheduling and the counter banks grow with the block
 count, so we also time those units at 32 blocks. Each row was measured by
 ``make synth-unit KGL_UNIT=<unit> SYN_UNIT_BLOCKS=32``, and ``kgl_admit``
 with ``SYN_MERGE_DEPTH=512`` as well. With the cascade port ``kgl_coinc`` of
-the 32-block build holds a ring of 64 blocks. It was run at 32 blocks only on
-a revision before its final gap table, which was never committed (709,699
-cells, 82,636 flops, +345.4 ps, worst path in the delayed window's policy
-evaluation), so the committed ``kgl_coinc`` has no 32-block row yet.
+the 32-block build holds a ring of 64 blocks, and the current ``kgl_coinc``
+has not been synthesized at 32 blocks.
 
 .. list-table::
    :header-rows: 1
@@ -1043,30 +1044,29 @@ evaluation), so the committed ``kgl_coinc`` has no 32-block row yet.
      - 8
      - 276.9
 
-The worst paths are the merge horizon compare (``ctrl_merge_horizon[1]`` to
+The worst paths of the ``kgl_merge`` row of 074fb0d, the ``kgl_coinc`` row of
+c65f04a, the ``kgl_egress`` row of 1d36e1e and the ``kgl_admit`` row of
+c65f04a are the merge horizon compare (``ctrl_merge_horizon[1]`` to
 ``horizon_before_q[47]``, 14 cells), the delayed window's progress delay in
 ``kgl_coinc`` (``u_delayed/u_in_skid.out_data[1]`` to
-``progress_delay_q[0][53]``, 28 cells), the snapshot deficit in
-``kgl_egress`` (``ctrl_egress_share_cfg[524]`` to
-``u_snap_sched/deficit_q[70]``, 23 cells) and the pop block into the
-admission buffer's chain heads (``merge_admit_pop_block[0]`` to
-``u_buffer/chain_first_q[21]``, 21 cells). ``kgl_ctrl`` is discussed below.
+``progress_delay_q[0][53]``, 28 cells), the snapshot deficit in ``kgl_egress``
+(``ctrl_egress_share_cfg[524]`` to ``u_snap_sched/deficit_q[70]``, 23 cells)
+and the pop block into the admission buffer's chain heads
+(``merge_admit_pop_block[0]`` to ``u_buffer/chain_first_q[21]``, 21 cells).
+``kgl_ctrl`` is discussed below.
 
-Two units did not synthesize at 32 blocks on 2ce43ae. In ``kgl_coinc`` Yosys
-inferred the delayed window's entry arrays as memories of up to 6,336 bits,
-which the flow refuses above 4,096 bits. The arrays are packed vectors now.
-In ``kgl_egress`` Yosys took the snapshot scheduler's 5-bit pointer for a
-state machine whose control inputs include all 32 bits of its pick vector,
-and FSM extraction ran for more than 20 minutes before we stopped it. The
-snapshot scheduler's pointer now carries ``fsm_encoding = "none"``, and the
-run takes about four minutes. On commit 7ecc618, with the weighted rounds of
-the singles list and the snapshot round hold, the worst path of the unit at
-32 blocks is a weight setting into the singles queues' unclaimed counts
-through the round search and the take (``ctrl_egress_share_cfg[1169]`` to
+The entry arrays of the coincidence windows are packed vectors, because Yosys
+would infer memories from them, and at 32 blocks those of the delayed window
+are larger than the 4,096 bits that the flow accepts. The 5-bit pointer of the
+snapshot scheduler in ``kgl_egress`` carries ``fsm_encoding = "none"``. Yosys
+would otherwise take it for a state machine whose control inputs include all
+32 bits of the pick vector, and its FSM extraction would take far longer than
+the rest of the synthesis. On commit 7ecc618, with the weighted rounds of the
+singles list and the snapshot round hold, the worst path of ``kgl_egress`` at
+32 blocks is a weight setting into the singles queues' unclaimed counts through
+the round search and the take (``ctrl_egress_share_cfg[1169]`` to
 ``u_singles_queue/unclaimed[115]``, 20 cells, 413.9 ps), and the snapshot
-deficit path no longer limits it. At 32 blocks
-``kgl_merge`` on 2ce43ae missed by 306.1 ps on the same pop path as at 16
-blocks.
+deficit path no longer limits it.
 
 Lane sample width
 ^^^^^^^^^^^^^^^^^
@@ -1141,20 +1141,40 @@ SYN_SAMPLE_WIDTH=<width>``.
      - 8,139
      - 6
      - 509.7
+   * - 12
+     - 48bc86e
+     - 45,137
+     - 7,782.6
+     - 7,620
+     - 5
+     - 481.1
+   * - 14
+     - 48bc86e
+     - 47,294
+     - 8,375.2
+     - 7,940
+     - 6
+     - 481.1
 
 The run on ecfdc77 adds a later change to the dead-time count in
 ``kgl_hitdet``, and the one on 569efb3 the commit decision on the lock at the
 start step (77 cells more than on 4fddb10, with the worst path unchanged).
-On the newer commits the worst path at every width runs from the per-block
-settings into the address or read enable of the ``u_mwd`` history macro (15
-to 19 cells).
+On c65f04a, 074fb0d, ecfdc77, 4fddb10 and 569efb3 the worst path at every
+width runs from the per-block settings into the address or read enable of
+the ``u_mwd`` history macro (15 to 19 cells). The lane of 48bc86e is the
+current one. At 12 and 14 bits its worst path is the input
+``ctrl_lane_time_step`` into the owed dead time in ``kgl_hitdet``
+(``u_hitdet/dead_owed_q[1]``, 17 cells), as at 16 bits on 0a58551, whose
+lane RTL is the same. The later lane runs at 16 bits are described under
+Units at 16 blocks.
 
 What ``kgl_ctrl`` is made of
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``kgl_ctrl`` is the largest shared unit of the chip, and it grows by about
-10,000 cells per block (47,282 cells at 4 blocks and 167,239 at 16 on
-c65f04a). Nearly all of it is per-block state, as the split of the 16-block
+``kgl_ctrl`` is the largest shared unit of the chip. On c65f04a it had
+47,282 cells at 4 blocks and 167,239 at 16, about 10,000 per block, and on
+0a58551 it has 184,915 at 16 blocks and 363,377 at 32, about 11,000 per
+block. Nearly all of it is per-block state, as the split of the 16-block
 run on 2ce43ae shows (``make synth-unit KGL_UNIT=kgl_ctrl
 SYN_UNIT_BLOCKS=16``). On c65f04a no instance differs from it by more than
 101 cells.
@@ -1231,14 +1251,17 @@ Not yet run
 
 - ``make pnr`` lays out the units one by one at the smallest legal build.
   No routed netlist of ``kgl_top`` exists, and the detailed routing of the
-  three largest units takes 14.7 to 17.3 GB, so only one of them can run at
-  a time here.
-- The current ``kgl_ctrl`` and ``kgl_blockbuild`` have no layout. The two
-  runs of ``kgl_ctrl`` on commit 0a58551 were stopped by the out-of-memory
-  killer in detailed routing, and ``kgl_blockbuild`` was not started.
+  three largest units takes 16.2 to 20.0 GB, so only one of them can run at
+  a time here, and ``kgl_ctrl`` only with no other build beside it.
 - ``make gate-test`` covers one test on one seed at one build, and only the
   synthesized netlist.
 - Synthesis is timed at the slow corner only. The fast corner and hold are
   checked only in the layout runs.
 - ``kgl_blockbuild`` has not been synthesized at 32 blocks, and
-  ``kgl_admit`` at 32 blocks only with a merge depth of 512.
+  ``kgl_admit`` at 32 blocks only with a merge depth of 512. The current
+  ``kgl_admit`` (changed in 1c21c29) and ``kgl_egress`` (changed in
+  fcf9fe0) have not been synthesized at 16 or 32 blocks, nor the current
+  ``kgl_coinc`` at 32 blocks.
+- ``make synth`` has not been run on the chip with the cascade port, so the
+  full-chip figures are those of release 1.0. ``kgl_cascade`` and the
+  port's ``kgl_coinc`` and ``kgl_egress`` have no layout.

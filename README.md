@@ -9,11 +9,10 @@ on a 64-bit AXI4-Stream port. Everything runs on one 450 MHz clock, and
 software reaches the registers over APB4.
 
 Release 1.0 is commit 00003fc. Every feature of that release is built and
-tested at the top level, and the measured results below were taken on its RTL
-unless a row names a later commit. The main branch has since added the cascade
-port, the first item of the later work, which changes the layout of prompt and
-delayed records (six-bit global blocks, see `doc/interface.rst`); its state is
-given under Features and Known issues.
+tested at the top level. The main branch has since added the cascade port, the
+first item of the later work, which changes the layout of prompt and delayed
+records (six-bit global blocks, see `doc/interface.rst`). Its state is given
+under Features and Known issues.
 
 ```
   lane b (x NUM_BLOCKS)
@@ -120,14 +119,14 @@ SciPy. The Yosys elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOM
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every unit and on `kgl_top` in the default build and four corners of the parameter sweep, and `verible-verilog-format --verify` on every file of `rtl/` |
-| `make test` | wrapper, merge, coincidence, cascade and control unit tests, the lane tests, the top-level tests on seeds 1 and 2 (the snapshot and isolation tests on seed 1), the two-chip cascade tests of `dv/ring/` on seeds 1 and 2, the C model and generator self-tests, and the target 1 measurement |
+| `make test` | the wrapper, merge, coincidence, egress singles scheduler, cascade and control unit tests on seeds 1 to 3, the lane tests on seed 1 (`kgl_lane_random` on seeds 1 to 8), the top-level tests on seeds 1 and 2 (the snapshot and isolation tests on seed 1, `kgl_top_coinc_trickle` and `kgl_top_coinc_trickle_wide` on seeds 1 to 4, `kgl_top_coinc_trickle32` on seeds 3 and 4), the two-chip cascade tests of `dv/ring/` on seeds 1 and 2, the C model and generator self-tests, and the target 1 measurement |
 | `make elab` | Yosys elaboration of every unit and of `kgl_top` with latch, loop and driver checks, and a sat proof at the smallest build that no reset can start a write into a walk, position or calibration table |
 | `make target1` | target 1 on the lane against the NumPy/SciPy model |
 | `make targets` | target 2 at full length (10,000 singles, two seeds, 10 Gb/s and throttled link) |
 | `make target3` | target 3 at full length (1,000 snapshots per block, two weight sets) |
 | `make target4` | target 4 at full length (200,000 instants of flood) |
 | `make formal` | the SymbiYosys proofs in `dv/formal/` (k-induction or bounded, each file states which) |
-| `make coverage` | line, branch and cover point coverage of the run of each test's first seed, seed 1 for all but `kgl_top_coinc_trickle32` (the runs of `make test` when both run in one call), against the 90% floor and the test plan's cover points |
+| `make coverage` | line, branch and cover point coverage of the run of each test's first seed, seed 1 for all but `kgl_top_coinc_trickle32`, for every test not in `KNOWN_FAILS` (the runs of `make test` when both run in one call), against the 90% floor and the test plan's cover points |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of the rows that name one |
 | `make synth` | synthesis of the full chip and slow-corner timing |
 | `make synth-unit KGL_UNIT=<unit>` | synthesis and slow-corner timing of one unit (`SYN_UNIT_BLOCKS`, `SYN_SAMPLE_WIDTH` and `SYN_MERGE_DEPTH` set its build) |
@@ -137,52 +136,48 @@ SciPy. The Yosys elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOM
 | `make gate-reset` | that `kgl_top` netlist started from X in Icarus, which must leave reset with every control output known |
 | `make model` | the Murphi models of the cascade exchange in `dv/protocol/` with Debian's `rumur`, outside CI |
 
-`make pnr` lays out the seven units one by one from one configuration and one
-SDC, because the full chip is far past 40,000 cells. Even at the reduced
-build, `kgl_lane`, `kgl_ctrl` and `kgl_coinc` are past 40,000 cells.
-
 Failing tests stay in the suite. They are named in `KNOWN_FAILS` in the
 Makefile and in the list below, run with the others, and are reported apart
 from the pass and fail count.
 
 Verilator 5.052 zero-extends `int'($signed(e))` of an element `e` of a signed
 packed array inside a struct once `$bits` of that struct is taken anywhere in
-the design. `dv/tests/cases/verilator_signed_element.sv` shows it in 20 lines
+the design. `dv/tests/cases/verilator_signed_element.sv` shows it in 21 lines
 (Icarus prints the correct -12). The RTL therefore writes every sign extension
 as explicit replication of the sign bit, with operands at the result width.
 
 ## Measured results
 
-Every figure was measured on RTL equal to the current one unless the row
-names an earlier commit.
+Each row names the commit it was measured on. Where that commit was not
+recorded, the row names the commit that recorded the figure.
 
 | Figure | Requirement | Measured | Measured by |
 | --- | --- | --- | --- |
-| CFT time error, RMS, 113 pulses from 5% to 95% of full scale | at most 1/32 sample | 0.0088 sample | `make target1` |
-| largest energy error against the double-precision model | within 0.5% | 0.036% | `make target1` |
-| hits not bit-exact to the C model in that run | 0 | 0 | `make target1` |
-| the same through the whole chip, 115 pulses on block 0, seeds 1 and 2: RMS time error, largest energy error, hits not bit-exact | 1/32 sample, 0.5%, 0 | 0.0099 and 0.0088 sample, 0.063% and 0.051%, 0 | `kgl_top_accuracy` in `make test` |
-| target 2, accepted singles at 8 M/s Poisson (7.93 and 8.17 M/s measured), 10 Gb/s link, seeds 1 and 2 | at least 10,000, pile-up the only loss | 10,541 and 10,486, no other loss | `make targets` |
-| target 2, pulses not accounted for per block, 10 Gb/s and throttled link | 0 | 0 | `make targets` |
-| target 2, throttled link, delivered singles plus `SINGLES_LIST_DROP` against `ACCEPTED` | equal | 3,633 + 931 = 4,564 and 3,687 + 828 = 4,515 | `make targets` |
-| target 3, largest deviation of a block's snapshot share from its weight's share, at least 1,000 snapshots per block | within 5% | 0.06% (one block at weight 3, fifteen at 2), 0.26% (weights 1 to 8) | `make target3` |
-| singles-list share of each backlogged block against its weight's share, weights 1 to 8, and 17, 255, 0 and 1, seeds 1 and 2 | within 5% | 1.0000 of the weight share for every block in both sets (whole cycles of rounds), every pair within the bound of the rule | `kgl_top_list_shares` in `make test` |
-| snapshot share of each backlogged block in beats, weights 0, 255, 1 and 17, seeds 1 and 2 | within 5% | 0.9998 to 1.0000 of the weight share over 30 rounds | `kgl_top_snapshot_weights` in `make test` |
-| target 4, other blocks' singles and coincidences that differ from the run without the flood (20.15 M triggers/s, 200,000 instants) | 0 | 0 of 12,038 singles, 3,508 prompt and 1,362 delayed records | `make target4` |
-| pulse-pair spacing at which every pair gives two arrivals, generator pulse shape | the specification's R is 8 instants | 6 instants (ratios 1:1 and 4:1), 5 (1:4) | `tb_kgl_lane` case `pair_spacing` |
-| proofs of order, ownership, release once, coincidence policies, coincidence priority and the singles-list service bound (FIFO, skid, arbiter, admission, merge, prompt and delayed windows, egress) | proofs at small sizes, depth stated | 16 of 16 pass, 7 by k-induction and 9 bounded at depths 11 to 21 (see `doc/test_plan.rst`), on commit dd40354 | `make formal` |
-| RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.6% of lines (3,148 of 3,160), 99.1% of branches (1,035 of 1,044), on commit dd40354 | `make coverage` |
-| test plan cover points hit | every one | 62 of 62, same run | `make coverage` |
-| loss counters made to count by a top-level test against the model | every one | every per-block and coincidence loss counter except `LATE_DROP`, which no legal setting can make count (`kgl_top_late` checks it stays 0 and `kgl_admit_chk` asserts it) | `make test` |
-| planted faults | 30 drawn, all caught or proved equal, at most two waived | 33 rows (3 drawn on the new block schedulers): 29 caught, 4 proved equivalent, 0 survive, 0 not run, none waived, on commit dd40354 | `make mutants` |
-| `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | aim of 30 minutes | passed in 68.6 minutes on commit dd40354, beside the detailed routing of two unit layouts: lint 97 clean, test 124 passed and 0 failed, elab 39 clean, formal 16 of 16, coverage 99.6% of lines and 99.1% of branches with 62 of 62 cover points, mutants 29 killed and 4 proved equivalent. The CI run of commit e753b7b, before this release's new tests, took 32.6 minutes on a quiet machine. The later commits change documents and add the `make model` target only | `.ci/run` |
-| worst setup slack at the slow corner, every unit at 16 blocks, `kgl_merge`, `kgl_coinc`, `kgl_egress` and `kgl_ctrl` at 32, `kgl_admit` at 32 with depth 512, the lane at 12, 14 and 16 bits | not negative | +87.8 ps (`kgl_ctrl` at 32 blocks) to +613.0 ps on commit d31a00a, before later changes of `kgl_ctrl`, `kgl_lane`, `kgl_blockbuild` and `kgl_coinc`. On RTL equal to the current one: `kgl_ctrl` +742.5 ps at 16 blocks (184,915 cells) and +760.8 ps at 32 (363,377 cells), `kgl_blockbuild` at 16 blocks +157.5 ps and the lane at 16 bits +481.1 ps (49,869 cells), all four on commit 0a58551, `kgl_egress` at 32 blocks +413.9 ps (commit 7ecc618), `kgl_cascade` +134.5 ps at 16 blocks and +53.4 ps at 32 (commit d3b365b), `kgl_coinc` at 16 blocks +351.2 ps (commit fcf9fe0). The committed `kgl_coinc` was not run at 32 blocks, and `kgl_admit`, `kgl_merge` and `kgl_egress` at 16 blocks were last run on d31a00a. See `doc/timing.rst` | `make synth-unit` |
-| worst setup slack at the slow corner, full chip | not negative | +396.8 ps, no failing endpoint, 1,179,360 cells, on commit 7ecc618 (release 1.0, before the cascade port; not run with the port) | `make synth` |
-| routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge` (commit e753b7b, 12,836 cells): all, 0, WC +407.7 / +36.5 ps, BC +895.4 / +23.2 ps. `kgl_admit` (commit f098847, 18,923 cells): all, 0, WC +184.8 / +45.7 ps, BC +769.0 / +20.4 ps. `kgl_egress` (commit 7ecc618, 26,878 cells): all, 0, WC +397.7 / +30.1 ps, BC +836.2 / +16.7 ps. `kgl_blockbuild` (commit f098847, 31,458 cells): all, 0, WC +111.7 / +26.4 ps, BC +283.4 / +20.7 ps. `kgl_lane` (RTL of commit efdde35, equal to the current one, 47,351 cells): all, 0, WC +252.8 / +24.1 ps, BC +786.3 / +18.3 ps. `kgl_ctrl` (commit a0f9315, 57,636 cells): all, 0, WC +534.9 / +26.3 ps, BC +884.0 / +19.6 ps. `kgl_coinc` (commit 05737af, 50,771 cells): all, 0, WC +187.9 / +24.7 ps, BC +744.3 / +21.4 ps. Every run used the shipped `syn/config.mk`. The `kgl_lane` row is of the current RTL, the other six rows of the release's. The current `kgl_ctrl`, `kgl_blockbuild` and `kgl_coinc` have no layout (see Known issues) | `make pnr` |
-| routed units of the row above started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it, for each of the seven layouts of that row (the `kgl_lane` check run again on its new layout) | `make pnr-reset` |
-| synthesized netlists of the seven units at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every control output known after reset | 7 of 7 pass, on commit 6ec8af6 | `make pnr-reset PNR_DIR=build/syn PNR_RESET_STEM=1_2_yosys` |
-| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every output known after reset | every output known in every cycle of reset and the 32 after it, on commit e97c4b1 | `make gate-reset` |
-| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, chain test of that size (`kgl_top_sweep_small`) on seed 1 in Verilator | passes one top-level test | passes in full, same stream as the RTL run (59 singles, 22 prompt, 7 frame marks), 851 s wall time, on commit e97c4b1 | `make gate-test` |
+| CFT time error, RMS, 113 pulses from 5% to 95% of full scale | at most 1/32 sample | 0.0088 sample, recorded with commit 6d6fc7b | `make target1` |
+| largest energy error against the double-precision model | within 0.5% | 0.036%, same run | `make target1` |
+| hits not bit-exact to the C model in that run | 0 | 0, same run | `make target1` |
+| the same through the whole chip, 115 pulses on block 0, seeds 1 and 2: RMS time error, largest energy error, hits not bit-exact | 1/32 sample, 0.5%, 0 | 0.0099 and 0.0088 sample, 0.063% and 0.051%, 0, recorded with commit f41910c | `kgl_top_accuracy` in `make test` |
+| target 2, accepted singles at 8 M/s Poisson (7.93 and 8.17 M/s measured), 10 Gb/s link, seeds 1 and 2 | at least 10,000, pile-up the only loss | 10,541 and 10,486, no other loss, on commit 7ecc618 | `make targets` |
+| target 2, pulses not accounted for per block, 10 Gb/s and throttled link | 0 | 0, same runs | `make targets` |
+| target 2, throttled link, delivered singles plus `SINGLES_LIST_DROP` against `ACCEPTED` | equal | 3,633 + 931 = 4,564 and 3,687 + 828 = 4,515, same runs | `make targets` |
+| target 3, largest deviation of a block's snapshot share from its weight's share, at least 1,000 snapshots per block | within 5% | 0.06% (one block at weight 3, fifteen at 2), 0.26% (weights 1 to 8), on commit 7ecc618 | `make target3` |
+| singles-list share of each backlogged block against its weight's share, weights 1 to 8, and 17, 255, 0 and 1, seeds 1 and 2 | within 5% | 1.0000 of the weight share for every block in both sets (whole cycles of rounds), every pair within the bound of the rule, on commit 2c09856 | `kgl_top_list_shares` in `make test` |
+| snapshot share of each backlogged block in beats, weights 0, 255, 1 and 17, seeds 1 and 2 | within 5% | 0.9998 to 1.0000 of the weight share over 30 rounds, on commit 2c09856 | `kgl_top_snapshot_weights` in `make test` |
+| target 4, other blocks' singles and coincidences that differ from the run without the flood (20.15 M triggers/s, 200,000 instants) | 0 | 0 of 12,038 singles, 3,508 prompt and 1,362 delayed records, on commit 7ecc618 | `make target4` |
+| pulse-pair spacing at which every pair gives two arrivals, generator pulse shape | the specification's R is 8 instants | 6 instants (ratios 1:1 and 4:1), 5 (1:4), recorded with commit 982c592 | `tb_kgl_lane` case `pair_spacing` |
+| proofs of order, ownership, release once, coincidence policies, coincidence priority and the singles-list service bound (FIFO, skid, arbiter, admission, merge, prompt and delayed windows, egress) | proofs at small sizes, depth stated | 18 of 18 pass, 7 by k-induction and 11 bounded at depths 11 to 21 (see `doc/test_plan.rst`), on commit d89142e | `make formal` |
+| RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.8% of lines (3,893 of 3,901), 99.2% of branches (1,301 of 1,312), on commit d89142e | `make coverage` |
+| test plan cover points hit | every one | 74 of 76, same run. The two missed points are listed in `COVERAGE_KNOWN_MISS` and under Known issues | `make coverage` |
+| loss counters made to count by a top-level test against the model | every one | every per-block and coincidence loss counter except `LATE_DROP`, which no legal setting can make count (`kgl_top_late` checks it stays 0 and `kgl_admit_chk` asserts it), on commit 9618cb2 | `make test` |
+| planted faults | 30 drawn, all caught or proved equal, at most two waived | 41 rows: 37 caught, 4 proved equivalent, 0 survive, 0 not run, none waived, on commit d89142e | `make mutants` |
+| `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | aim of 30 minutes | passed in 50.0 minutes on commit d89142e: lint 104 clean, test 161 passed, 0 failed and 11 known failures (the tests of `KNOWN_FAILS`, see Known issues), elab 42 clean, formal 18 of 18, coverage 99.8% of lines and 99.2% of branches with 74 of 76 cover points, mutants 37 killed and 4 proved equivalent. The aim of 30 minutes is missed | `.ci/run` |
+| worst setup slack at the slow corner of each unit at 16 and 32 blocks, and of the lane | not negative | On the current RTL: `kgl_merge` +421.5 ps at 16 blocks and +463.7 ps at 32 (commit 074fb0d), `kgl_coinc` +351.2 ps at 16 blocks (commit fcf9fe0), `kgl_cascade` +134.5 ps at 16 blocks and +53.4 ps at 32 (commit d3b365b), `kgl_ctrl` +742.5 ps at 16 blocks (184,915 cells) and +760.8 ps at 32 (363,377 cells), `kgl_blockbuild` +157.5 ps at 16 blocks and the lane +481.1 ps at 16 bits (49,869 cells), these four on commit 0a58551, and the lane +481.1 ps at 12 bits (45,137 cells) and at 14 bits (47,294 cells) on commit 48bc86e. The current `kgl_admit` (changed in 1c21c29) and `kgl_egress` (changed in fcf9fe0) have not been synthesized at 16 or 32 blocks, nor the current `kgl_coinc` at 32 blocks or `kgl_blockbuild` at 32 blocks. `doc/timing.rst` lists the runs of earlier RTL | `make synth-unit` |
+| worst setup slack at the slow corner, full chip | not negative | +396.8 ps, no failing endpoint, 1,179,360 cells, on commit 7ecc618, whose RTL is that of release 1.0. The full chip with the cascade port has not been synthesized | `make synth` |
+| routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge` (commit e753b7b, 12,836 cells): all, 0, WC +407.7 / +36.5 ps, BC +895.4 / +23.2 ps. `kgl_admit` (commit f098847, 18,923 cells): all, 0, WC +184.8 / +45.7 ps, BC +769.0 / +20.4 ps. `kgl_egress` (commit 7ecc618, 26,878 cells): all, 0, WC +397.7 / +30.1 ps, BC +836.2 / +16.7 ps. `kgl_blockbuild` (commit 52f309f, 31,699 cells): all, 0, WC +163.5 / +58.0 ps, BC +312.4 / +17.2 ps. `kgl_lane` (RTL of commit efdde35, 47,351 cells): all, 0, WC +252.8 / +24.1 ps, BC +786.3 / +18.3 ps. `kgl_ctrl` (commit 0a58551, 64,250 cells): all, 0, WC +522.0 / +19.2 ps, BC +887.3 / +17.1 ps. `kgl_coinc` (commit 05737af, 50,771 cells): all, 0, WC +187.9 / +24.7 ps, BC +744.3 / +21.4 ps. Every run used the shipped `syn/config.mk`. The `kgl_merge`, `kgl_admit`, `kgl_blockbuild`, `kgl_lane` and `kgl_ctrl` rows are of the current RTL (of `kgl_ctrl` but for a comment), the `kgl_egress` and `kgl_coinc` rows of the release's, and `kgl_cascade` has no layout (see Known issues) | `make pnr` |
+| routed units of the row above started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it, for each of the seven layouts of that row | `make pnr-reset` |
+| synthesized netlists of the seven units at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every control output known after reset | 7 of 7 pass, on commit 6ec8af6 | `make pnr-reset PNR_DIR=$PWD/build/syn PNR_RESET_STEM=1_2_yosys` |
+| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every control output known after reset | every output but the payload `m_casc_tdata` known in every cycle of reset and the 32 after it, on commit 52f309f | `make gate-reset` |
+| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, chain test of that size (`kgl_top_sweep_small`) on seed 1 in Verilator | passes one top-level test | passes in full, same stream as the RTL run (59 singles, 22 prompt, 7 frame marks), 906 s wall time, on commit 52f309f | `make gate-test` |
 
 ## Known issues
 
@@ -198,16 +193,16 @@ built yet.
   pick always ends before its launch). The M06 proof assumes two input rules
   of the shaper, which `kgl_hitdet_input_chk` asserts in every simulation.
   M05's line is the reset value of `run_static_write_q`, not of `error_q`.
-- The row M09 left the mutant table because its line is gone from
-  `kgl_ctrl_time` (the frame timer was rewritten), and M31 was drawn in its
-  place with the same script.
 - Several proofs are bounded or cut down: the singles buffer is proved at 4
   entries (below the legal 64) and the whole admission at depth 18, token
   buckets never refill in them, the coincidence proofs run four singles at
   four blocks with the pair map and energy window open and no window
   overflow, the delayed window is proved under all pairs only, with three
-  singles at two blocks and without the delay line in front of it, and
-  `kgl_egress` is proved in three parts rather than whole.
+  singles at two blocks and without the delay line in front of it,
+  `kgl_egress` is proved in four parts rather than whole, and the two
+  cascade proofs run `kgl_cascade_ring` with a receive FIFO of two singles
+  and window and delay at 0, without a sync or a change of ENABLE after
+  reset and without the contents of the gap table.
 - The flooded block of target 4 packs pulses 4 instants apart, closer than
   the specification's pulse-pair resolution of 8 instants (6 measured with
   the generator's pulse). Its counters equal the model's, but its accounting
@@ -222,16 +217,20 @@ built yet.
   hierarchy is kept, but slang gives every instance a module of its own, so
   the 16 lanes are synthesized one by one rather than once.
 - The whole chip is far past the 40,000 cells that one layout run takes, so
-  `make pnr` lays out the seven units one by one at 4 blocks, 12-bit samples
-  and merge depth 64. `kgl_lane`, `kgl_ctrl` and `kgl_coinc` are past
-  40,000 cells even there, and their detailed routing took 14.7 to 17.3 GB,
-  so two of them cannot run side by side in this machine's memory. No routed
-  netlist of `kgl_top` exists.
+  `make pnr` lays out the units of `PNR_UNITS` one by one, from one
+  configuration and one SDC, at 4 blocks, 12-bit samples and merge depth 64.
+  `PNR_UNITS` holds seven of the eight units, all but `kgl_cascade`.
+  `kgl_lane`, `kgl_ctrl` and `kgl_coinc` are past 40,000 cells even there,
+  and their detailed routing took 16.2 to 20.0 GB, so two of them cannot run
+  side by side in this machine's memory, and `kgl_ctrl` (20.0 GB) can run
+  only with no other build beside it. No routed netlist of `kgl_top`
+  exists.
 - `make gate-test` runs one top-level test (the chain test at 4 blocks, one
   seed) on the synthesized `kgl_top` only. The netlist is flattened into
   gates from the cells' Liberty functions, with no timing, and the checkers
   that bind into the units, the block builder's model comparison among
-  them, are left out (see `doc/timing.rst`).
+  them, are left out. So are the checks of `kgl_top_chk` that read internal
+  nets, its drain and admission clear checks (see `doc/timing.rst`).
 - Eight coverage exclusions stand for branches that end in `return`, which
   Verilator 5.052 never counts (`dv/tests/cases/verilator_return_coverage.sv`).
 - `kgl_top_reconfig` commits while block 5's singles wait in the buffer,
@@ -239,29 +238,29 @@ built yet.
   hold the merge depends on the traffic, and on seed 4 (not in the suite) it
   comes only after the apply, so the singles are held by the merge horizon
   alone. No port shows the hold, so the test does not check it.
-- The cascade port is built, with its unit tests, proofs, planted faults
-  and ten two-chip tests, but its work is not finished. Not done: `make
-  synth-unit` of the committed `kgl_coinc` at 32 blocks (its 64-block ring),
-  `make synth` of the full chip with the port,
-  and a layout of `kgl_cascade` and of the changed `kgl_coinc`. The nine
-  cases of the cascade model checking run as directed cases of the unit
-  tests `kgl_cascade_ring` and `kgl_cascade_link`, not as top-level tests of
-  their own. No test floods a block on a chip of the ring while the peer
-  stalls at the largest slack (review row C4). The C model does not predict
-  gaps, so the two-chip tests check withheld pairs against a bound (missing
-  records at most `CASC_PAIR_LOST` plus twice the late and lost singles)
-  rather than exactly. In `kgl_top_cascade_late_multiple` the chip at
+- The cascade port is built, with its unit tests, proofs, planted faults and
+  ten two-chip tests, but its work is not finished. Not done: `make
+  synth-unit` of the current `kgl_coinc` at 32 blocks (its 64-block ring),
+  `make synth` of the full chip with the port, and the layouts of the units
+  that the port added or changed. `kgl_cascade` has no layout and is not in
+  `PNR_UNITS`. The layouts of `kgl_coinc` (commit 05737af) and `kgl_egress`
+  (commit 7ecc618) are of the release RTL, and the port changed both units in
+  fcf9fe0. The nine cases of the cascade model checking run as directed cases
+  of the unit tests `kgl_cascade_ring` and `kgl_cascade_link`, not as
+  top-level tests of their own. No test floods a block on a chip of the ring
+  while the peer stalls at the largest slack (review row C4). The C model does
+  not predict gaps, so the two-chip tests check withheld pairs against a bound
+  (missing records at most `CASC_PAIR_LOST` plus twice the late and lost
+  singles) rather than exactly. In `kgl_top_cascade_late_multiple` the chip at
   position 1 owns no kill-all record, and no top-level run sends a remote
   single late while it waits in the receive FIFO (case 6).
-- `kgl_top_overload` and `kgl_top_overload_unsynced` fail on both seeds
-  since the cascade port was added, and are in `KNOWN_FAILS`. They stall the
-  merge through the coincidence unit and count the singles each block
-  accepts against the model (19 errors per run, 2 of them in the stream).
-  The likely cause, not shown, is the hold FIFO of `kgl_cascade`, which the
-  local singles pass with ENABLE clear too and which takes up to 65 singles
-  before the stall reaches the merge. A bypass of the hold FIFO with ENABLE clear brought the errors down
-  to 6 but let a single leave at or below the ring progress in
-  `kgl_cascade_ring`, so it was not kept. Not fixed.
+- `kgl_top_overload` and `kgl_top_overload_unsynced` fail on both seeds since
+  the cascade port was added, and are in `KNOWN_FAILS`. They stall the merge
+  through the coincidence unit, and both the singles that the blocks accept
+  and the stream differ from the model. The suspected cause, not shown, is the
+  hold FIFO of `kgl_cascade`, which the local singles pass with ENABLE clear
+  too and which takes up to 65 singles before the stall reaches the merge. Not
+  fixed.
 - `kgl_top_coinc_trickle_wide` runs the dense-pairs case of
   `kgl_top_coinc_trickle` at the reset window of 32/64 sample and is in
   `KNOWN_FAILS`. On most seeds the stalled merge refuses singles for buffer
@@ -270,22 +269,26 @@ built yet.
   The records themselves are checked by `a_pairs_complete` in every run.
   `kgl_top_coinc_trickle` runs the same case at 20/64 sample, where no single
   is refused.
-- The layouts of the current `kgl_ctrl` and `kgl_blockbuild` (changed for
-  the registered table write strobes and the admission clear at a relock)
-  are not done. Two runs of `make pnr PNR_UNITS=kgl_ctrl` on commit 0a58551
-  were stopped by the out-of-memory killer in detailed routing (peaks of
-  19.8 and 19.3 GB, beside other builds on a 23 GB machine). Both finished
-  global route, where the flow's estimate of the worst slack was +506.4 ps.
-  `kgl_blockbuild` was not laid out. `make gate-test` and `make gate-reset`
-  were not run on the current RTL. Their rows above name the commits they
-  were measured on.
+- The walk write strobe of each block is a flop of its own, but the flops
+  that decide it (the APB access state and `TABLE_SELECT`, block and index)
+  are reset to the walk table, block 0 and entry 0. If the assertion of
+  `rst_n` reaches those flops more than one clock period before it reaches
+  the strobe flop, the strobe can be set for entry 0 of the walk table of
+  block 0 and write it. Nothing in the constraints bounds the skew of the
+  reset assertion. `syn/table_writes.tcl` checks only the combinational cone
+  of each write enable, with every flop holding its value, so it cannot see
+  a case that passes through a flop's input, nor whether the address and
+  data of a write already under way stay put. Not mended.
 - The cover point `kgl_top_cov.c_merge_held_long_stall` (the merge held
   through a long link stall) is listed in `COVERAGE_KNOWN_MISS`, because the
   coverage run of `kgl_top_backlog`, the test meant to reach it, does not.
 - The cover point `kgl_cascade_cov.c_receive_full` (the receive FIFO full)
-  is listed in `COVERAGE_KNOWN_MISS`: no test is known to fill the receive
-  FIFO, because no two-chip test holds a ring merge long enough while the
+  is listed in `COVERAGE_KNOWN_MISS`, because no test is known to fill the
+  receive FIFO. No two-chip test holds a ring merge long enough while the
   peer keeps sending.
+- `.ci/run` takes 50 minutes on this machine's 8 cores (commit d89142e),
+  against the requirements' aim of 30, most of it in `make test` and
+  `make mutants`.
 - A restart whose START progress packets are all lost on the link is counted
   as a run of up to 65,535 lost singles, as the interface specification
   states.
