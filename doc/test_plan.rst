@@ -1278,6 +1278,39 @@ With the generator's pulse shape (rise 0.7 and decay 4.5 instants), noise of
 for sizes 1:1 and 4:1 and 5 instants for 1:4. At 4 instants, as on the
 flooded block of target 4, only 2 of the 12 pairs give two arrivals.
 
+Unit tests
+----------
+
+The shared building blocks, the merge and the egress singles scheduler have
+unit tests of their own in ``dv/unit/``, and each runs on seeds 1 to 3 in
+``make test``. One testbench instantiates every size listed, so a single
+build checks them all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Sizes
+   * - ``kgl_fifo``
+     - depth 1, 4, 5 and 16, widths 1 to 70
+   * - ``kgl_skid``
+     - width 1 and 100
+   * - ``kgl_rr_arb``
+     - 2, 5, 16 and 32 requesters
+   * - ``kgl_reset_sync``
+     - 2 and 3 stages
+   * - ``kgl_ram_1r1w``
+     - 16 x 8, 100 x 40 and 64 x 64 as flops, and five sizes from
+       32 x 138 to 512 x 40 tiled from the macros
+   * - ``kgl_ram_1rw``
+     - 64 x 8 and 256 x 16 as flops, and six sizes from
+       512 x 9 to 1024 x 20 tiled from the macros
+   * - ``kgl_merge``
+     - 16 and 5 blocks
+   * - ``kgl_egress_singles_sched``
+     - 4, 5, 16 and 32 blocks
+
 Cascade unit tests
 ------------------
 
@@ -2155,8 +2188,9 @@ R18). All 154 runs passed: seeds 3 and 4 of every test, seeds 3 to 6 of
 ``kgl_top_overload``, ``kgl_top_reconfig``, ``kgl_top_counters`` and
 ``kgl_top_backlog``. Each ran with ``make build/sim/<test>/seed<N>.pass``.
 
-No result of the cascade unit tests or of the two-chip tests is recorded here
-yet.
+The cascade unit tests and the two-chip tests run in ``make test``, so their
+results are counted in the README's CI row. No per-test figures of them are
+recorded here.
 
 Formal proofs
 -------------
@@ -2314,7 +2348,8 @@ minutes of wall time and 13 minutes of processor time, of which the delayed
 window proof took 5.1 (12 minutes of wall time), the merge proof 2.3, the
 highest-energy proof 2.1 and the kill-all proof 1.7. That run came before the
 cascade port. The coincidence proofs now drive the window with every block
-owned and no gap open, and no run of them since the change is recorded here.
+owned and no gap open. Their later runs are counted in the README's row of
+``make formal``.
 
 The two cascade proofs are not part of that run. On the shared machine, the
 ring order proof reached its depth of 11 in 61 s and the late proof its depth
