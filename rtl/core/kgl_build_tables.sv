@@ -5,7 +5,11 @@
 // Table accesses from kgl_ctrl use a RAM only in a cycle that no lookup of
 // that block needs, and position writes read the word first because the RAM
 // has no write mask. A write is decided a cycle ahead and its enable is a
-// flop, so that an asserting reset cannot start one.
+// flop, so that an asserting reset cannot start one. The reset reaches the
+// flops in any order, so the address and data of a write come from flops
+// without reset (the request and the word read for it), the read word is
+// taken only in the cycle after its own read, and in a write cycle the RAM
+// address is the request's whatever the lookup flags say.
 module kgl_build_tables
   import kgl_pkg::*;
 #(
@@ -109,6 +113,7 @@ module kgl_build_tables
   logic [POSITION_WORD_W-1:0] access_word_q;
   logic [31:0] access_data_q;
   logic access_done_q;
+  logic access_capture_q;
   logic access_position;
   logic access_calibration;
   logic [BLOCK_INDEX_W-1:0] access_block;
@@ -219,14 +224,14 @@ module kgl_build_tables
       position_en[block] = lookup_position_read[block] ||
           (access_here[block] && access_position) || position_write_q[block];
       position_wr_en[block] = position_write_q[block];
-      position_addr[block] = lookup_position_read[block] ?
+      position_addr[block] = lookup_position_read[block] && !position_write_q[block] ?
           {anger_tables_y_s13, anger_tables_x_s13[POSITION_W-1:BYTE_SELECT_W]} :
           access_req_q.index[TABLE_INDEX_W-1:BYTE_SELECT_W];
 
       calibration_en[block] = lookup_calibration_read[block] ||
           (access_here[block] && access_calibration) || calibration_write_q[block];
       calibration_wr_en[block] = calibration_write_q[block];
-      calibration_addr[block] = lookup_calibration_read[block] ?
+      calibration_addr[block] = lookup_calibration_read[block] && !calibration_write_q[block] ?
           crystal_s15 : access_req_q.index[CALIBRATION_ADDR_W-1:0];
     end
   end
@@ -410,8 +415,19 @@ module kgl_build_tables
     end
   end
 
+  // The word of a position access is taken in the cycle after its read, which
+  // a flag of its own marks: a state that an asserting reset has cleared in
+  // part to ACCESS_CAPTURE would take whatever a lookup read last
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_capture_q <= 1'b0;
+    end else begin
+      access_capture_q <= access_use && access_position;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (access_state_q == ACCESS_CAPTURE) begin
+    if (access_capture_q) begin
       access_word_q <= access_rd_word;
     end
   end

@@ -190,6 +190,7 @@ module kgl_ctrl
       .regs_apb_table_block  (regs_table_block),
       .regs_apb_table_index  (regs_table_index),
       .ctrl_lane_walk_write  (ctrl_lane_walk_write),
+      .ctrl_lane_walk_index  (ctrl_lane_walk_index),
       .ctrl_lane_walk_data   (ctrl_lane_walk_data),
       .ctrl_build_table_valid(ctrl_build_table_valid),
       .ctrl_build_table_req  (ctrl_build_table_req),
@@ -233,7 +234,6 @@ module kgl_ctrl
       .regs_table_select          (regs_table_select),
       .regs_table_block           (regs_table_block),
       .regs_table_index           (regs_table_index),
-      .regs_lane_walk_index       (ctrl_lane_walk_index),
       .regs_blocks_commit_set     (regs_blocks_commit_set)
   );
 

@@ -4,6 +4,14 @@
 // rises in the third access cycle. The time base and frame number are read in
 // the check cycle instead. Writes take effect at the end of the last cycle.
 // Position and calibration accesses wait for the block builder's port.
+//
+// Table writes and reset: the walk, position and calibration tables keep
+// their contents through reset, and the reset assertion reaches the flops in
+// any order. So everything that decides a table write, its table, block,
+// entry and data comes either from flops without reset (the captured
+// request, and copies of TABLE_ADDR that are loaded again from the register
+// only in the first cycle after reset) or from one-bit flags whose reset
+// value means 'no write', which an early reset can only clear.
 module kgl_ctrl_apb
   import kgl_pkg::*;
 #(
@@ -47,6 +55,7 @@ module kgl_ctrl_apb
 
     // Walk tables in the lanes
     output logic [NUM_BLOCKS-1:0] ctrl_lane_walk_write,
+    output logic [4:0] ctrl_lane_walk_index,
     output logic [WALK_W-1:0] ctrl_lane_walk_data,
 
     // Position and calibration tables in the block builder
@@ -70,6 +79,7 @@ module kgl_ctrl_apb
   localparam logic [8:0] WORD_COINC_WINDOW = 9'd12;
   localparam logic [8:0] WORD_COINC_DELAY = 9'd13;
   localparam logic [8:0] WORD_ENERGY_SHIFT = 9'd16;
+  localparam logic [8:0] WORD_TABLE_ADDR = 9'd24;
   localparam logic [8:0] WORD_TABLE_DATA = 9'd25;
   localparam logic [8:0] WORD_PAIR_MAP = 9'd32;
   localparam logic [8:0] WORD_COUNTERS = 9'd64;
@@ -149,11 +159,23 @@ module kgl_ctrl_apb
   logic time_low;
   logic live;
 
+  logic check_q;
+  logic synced_q;
+
+  // Copies of TABLE_ADDR without reset
+  kgl_table_e table_select_q;
+  logic [BLOCK_W-1:0] table_block_q;
+  logic [TABLE_INDEX_W-1:0] table_index_q;
+  logic [TABLE_INDEX_W-1:0] table_index_next;
+  logic table_addr_ok_q;
+  logic table_step_ok_q;
+
   logic global_s2_q;
   logic mapped_s2_q;
   logic read_only_s2_q;
   logic run_static_s2_q;
   logic table_data_s2_q;
+  logic walk_s2_q;
   logic time_low_s2_q;
   logic live_s2_q;
   logic [31:0] global_data_s2_q;
@@ -237,18 +259,34 @@ module kgl_ctrl_apb
     end
   end
 
-  // Request capture in the setup cycle
+  // Request capture in the setup cycle. Only the write bit has a reset: the
+  // address, data and strobes are read only while an access is under way,
+  // and without reset an asserting reset cannot turn them into another
+  // access's.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_q   <= 1'b0;
-      address_q <= '0;
-      wdata_q   <= '0;
-      strobe_q  <= '0;
+      write_q <= 1'b0;
     end else if (state_q == ACCESS_IDLE && apb_psel) begin
-      write_q   <= apb_pwrite;
+      write_q <= apb_pwrite;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ACCESS_IDLE && apb_psel) begin
       address_q <= apb_paddr;
       wdata_q   <= apb_pwdata;
       strobe_q  <= apb_pstrb;
+    end
+  end
+
+  // The check cycle as a flag of its own, and the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q  <= 1'b0;
+      synced_q <= 1'b0;
+    end else begin
+      check_q  <= state_q == ACCESS_DECODE;
+      synced_q <= 1'b1;
     end
   end
 
@@ -260,6 +298,7 @@ module kgl_ctrl_apb
       read_only_s2_q <= 1'b0;
       run_static_s2_q <= 1'b0;
       table_data_s2_q <= 1'b0;
+      walk_s2_q <= 1'b0;
       time_low_s2_q <= 1'b0;
       live_s2_q <= 1'b0;
       global_data_s2_q <= '0;
@@ -270,6 +309,8 @@ module kgl_ctrl_apb
       read_only_s2_q <= read_only;
       run_static_s2_q <= run_static;
       table_data_s2_q <= global_page && global_word == WORD_TABLE_DATA;
+      walk_s2_q <= write_q && aligned && global_page && !address_q[11] &&
+          global_word == WORD_TABLE_DATA && strobe_q == 4'hF;
       time_low_s2_q <= time_low && aligned;
       live_s2_q <= live;
       global_data_s2_q <= regs_apb_data;
@@ -292,15 +333,14 @@ module kgl_ctrl_apb
       wdata_q[CASC_SLACK_W-1:0] < CASC_SLACK_W'(CASC_SLACK_MIN);
 
   always_comb begin
-    table_bad = 32'(regs_apb_table_block) >= NUM_BLOCKS;
-    unique case (regs_apb_table_select)
+    table_bad = 32'(table_block_q) >= NUM_BLOCKS;
+    unique case (table_select_q)
       TABLE_WALK: begin
-        table_bad = table_bad || regs_apb_table_index >= TABLE_INDEX_W'(1 << WALK_ENTRIES_LOG);
+        table_bad = table_bad || table_index_q >= TABLE_INDEX_W'(1 << WALK_ENTRIES_LOG);
       end
       TABLE_POSITION: ;
       TABLE_CALIBRATION: begin
-        table_bad = table_bad ||
-            regs_apb_table_index >= TABLE_INDEX_W'(1 << CALIBRATION_ENTRIES_LOG);
+        table_bad = table_bad || table_index_q >= TABLE_INDEX_W'(1 << CALIBRATION_ENTRIES_LOG);
       end
       default: table_bad = 1'b1;
     endcase
@@ -308,7 +348,7 @@ module kgl_ctrl_apb
 
   assign static_error = !mapped_s2_q || (write_q && (read_only_s2_q || strobe_q != 4'hF)) ||
       coinc_bad || slack_bad || (table_data_s2_q && table_bad);
-  assign table_port = table_data_s2_q && !static_error && regs_apb_table_select != TABLE_WALK;
+  assign table_port = table_data_s2_q && !static_error && table_select_q != TABLE_WALK;
 
   always_comb begin
     read_data = global_data_s2_q;
@@ -336,26 +376,68 @@ module kgl_ctrl_apb
     end
   end
 
-  // Table port, held until the block builder is done
-  assign table_data_masked = regs_apb_table_select == TABLE_CALIBRATION ?
+  // TABLE_ADDR as the table accesses see it. The copies change with the
+  // register, at the completion of a TABLE_ADDR write or a TABLE_DATA access,
+  // from flags set in the check cycle, and take the register's value in the
+  // first cycle after reset, when no access can be under way.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_addr_ok_q <= 1'b0;
+      table_step_ok_q <= 1'b0;
+    end else if (check_q) begin
+      table_addr_ok_q <= !static_error && write_q && global_s2_q && global_word == WORD_TABLE_ADDR;
+      table_step_ok_q <= !static_error && table_data_s2_q;
+    end
+  end
+
+  always_comb begin
+    table_index_next = table_index_q;
+    if (pready_q && table_addr_ok_q) begin
+      table_index_next = wdata_q[11:0];
+    end else if (pready_q && table_step_ok_q) begin
+      table_index_next = table_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!synced_q) begin
+      table_select_q <= regs_apb_table_select;
+      table_block_q  <= regs_apb_table_block;
+      table_index_q  <= regs_apb_table_index;
+    end else begin
+      if (pready_q && table_addr_ok_q) begin
+        table_select_q <= kgl_table_e'(wdata_q[25:24]);
+        table_block_q  <= wdata_q[20:16];
+      end
+      table_index_q <= table_index_next;
+    end
+  end
+
+  // Table port, held until the block builder is done. The request has no
+  // reset and is loaded only with the valid bit.
+  assign table_data_masked = table_select_q == TABLE_CALIBRATION ?
       {7'd0, build_ctrl_table_data[CALIBRATION_W-1:0]} :
       {24'd0, build_ctrl_table_data[CRYSTAL_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_valid_q <= 1'b0;
-      table_req_q   <= '0;
-    end else if (state_q == ACCESS_CHECK && table_port) begin
+    end else if (check_q && synced_q && table_port) begin
       table_valid_q <= 1'b1;
-      table_req_q <= '{
-          write: write_q,
-          table_select: regs_apb_table_select,
-          block: regs_apb_table_block,
-          index: regs_apb_table_index,
-          data: wdata_q
-      };
     end else if (build_ctrl_table_done) begin
       table_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_q && synced_q && table_port) begin
+      table_req_q <= '{
+          write: write_q,
+          table_select: table_select_q,
+          block: table_block_q,
+          index: table_index_q,
+          data: wdata_q
+      };
     end
   end
 
@@ -394,32 +476,40 @@ module kgl_ctrl_apb
 
   // Walk writes
   logic [NUM_BLOCKS-1:0] walk_write_q;
+  logic [4:0] walk_index_q;
   logic [WALK_W-1:0] walk_data_q;
 
   // Each block's strobe is a flop of its own, set in the check cycle for the
-  // completion cycle, and the data and index come from flops without reset.
-  // A reset whose assertion reaches the control flops within one clock period
-  // can then only drop the write, never raise one or move it to another
-  // entry, which matters because the walk array is not reset.
+  // completion cycle. It is decided from one-bit flags that reset to 'no
+  // write' and from the copies of TABLE_ADDR, and the index and data come
+  // from flops without reset that hold from the check cycle. A reset that
+  // reaches these flops at any time and in any order can then only drop the
+  // write, never raise one or move it to another block or entry, which
+  // matters because the walk array is not reset. Outside a write the index
+  // follows the copy of TABLE_ADDR, for TABLE_DATA reads.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_write_q <= '0;
     end else begin
       for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
-        walk_write_q[block] <= state_q == ACCESS_CHECK && !static_error && write_q &&
-            table_data_s2_q && regs_apb_table_select == TABLE_WALK &&
-            regs_apb_table_block == BLOCK_W'(block);
+        walk_write_q[block] <= check_q && synced_q && walk_s2_q &&
+            table_select_q == TABLE_WALK && table_block_q == BLOCK_W'(block) &&
+            table_index_q < TABLE_INDEX_W'(1 << WALK_ENTRIES_LOG);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == ACCESS_CHECK) begin
+    if (!check_q) begin
+      walk_index_q <= table_index_next[4:0];
+    end
+    if (check_q) begin
       walk_data_q <= wdata_q[WALK_W-1:0];
     end
   end
 
   assign ctrl_lane_walk_write = walk_write_q;
+  assign ctrl_lane_walk_index = walk_index_q;
   assign ctrl_lane_walk_data = walk_data_q;
 
   assign ctrl_build_table_valid = table_valid_q;

@@ -45,7 +45,6 @@ module kgl_ctrl_regs
     output kgl_table_e regs_table_select,
     output logic [BLOCK_W-1:0] regs_table_block,
     output logic [TABLE_INDEX_W-1:0] regs_table_index,
-    output logic [4:0] regs_lane_walk_index,
     output logic [NUM_BLOCKS-1:0] regs_blocks_commit_set
 );
 
@@ -108,7 +107,6 @@ module kgl_ctrl_regs
   logic [BLOCK_W-1:0] table_block_q;
   logic [TABLE_INDEX_W-1:0] table_index_q;
   logic [TABLE_INDEX_W-1:0] table_index_next;
-  logic [4:0] walk_index_q;
   logic [NUM_BLOCKS-1:0][31:0] pair_map_q;
 
   logic [4:0] pair_index;
@@ -197,13 +195,6 @@ module kgl_ctrl_regs
       end
       table_index_q <= table_index_next;
     end
-  end
-
-  // The walk tables take their index from a copy without reset, so that an
-  // asserting reset cannot move a walk write to entry 0. The copy follows the
-  // index in every cycle and equals it from the first cycle after reset.
-  always_ff @(posedge clk) begin
-    walk_index_q <= table_index_next[4:0];
   end
 
   for (genvar row = 0; row < NUM_BLOCKS; row++) begin : g_pair_row
@@ -345,6 +336,5 @@ module kgl_ctrl_regs
   assign regs_table_select = table_select_q;
   assign regs_table_block = table_block_q;
   assign regs_table_index = table_index_q;
-  assign regs_lane_walk_index = walk_index_q;
 
 endmodule

@@ -51,6 +51,7 @@ module kgl_ctrl_apb_m05_miter
     logic [BLOCK_W-1:0] blocks_index;
     logic blocks_write;
     logic [NUM_BLOCKS-1:0] walk_write;
+    logic [4:0] walk_index;
     logic [WALK_W-1:0] walk_data;
     logic table_valid;
     kgl_table_req_t table_req;
@@ -92,6 +93,7 @@ module kgl_ctrl_apb_m05_miter
       .regs_apb_table_block  (regs_apb_table_block),
       .regs_apb_table_index  (regs_apb_table_index),
       .ctrl_lane_walk_write  (gold.walk_write),
+      .ctrl_lane_walk_index  (gold.walk_index),
       .ctrl_lane_walk_data   (gold.walk_data),
       .ctrl_build_table_valid(gold.table_valid),
       .ctrl_build_table_req  (gold.table_req),
@@ -132,6 +134,7 @@ module kgl_ctrl_apb_m05_miter
       .regs_apb_table_block  (regs_apb_table_block),
       .regs_apb_table_index  (regs_apb_table_index),
       .ctrl_lane_walk_write  (gate.walk_write),
+      .ctrl_lane_walk_index  (gate.walk_index),
       .ctrl_lane_walk_data   (gate.walk_data),
       .ctrl_build_table_valid(gate.table_valid),
       .ctrl_build_table_req  (gate.table_req),
@@ -139,9 +142,17 @@ module kgl_ctrl_apb_m05_miter
       .build_ctrl_table_data (build_ctrl_table_data)
   );
 
-  // The walk write data is the only register without reset
+  // Registers without reset start alike
   always_comb begin
     if (!started_q) begin
+      assume (u_gold.address_q == u_gate.address_q);
+      assume (u_gold.wdata_q == u_gate.wdata_q);
+      assume (u_gold.strobe_q == u_gate.strobe_q);
+      assume (u_gold.table_select_q == u_gate.table_select_q);
+      assume (u_gold.table_block_q == u_gate.table_block_q);
+      assume (u_gold.table_index_q == u_gate.table_index_q);
+      assume (u_gold.table_req_q == u_gate.table_req_q);
+      assume (u_gold.walk_index_q == u_gate.walk_index_q);
       assume (u_gold.walk_data_q == u_gate.walk_data_q);
     end
   end
@@ -160,6 +171,15 @@ module kgl_ctrl_apb_m05_miter
   assert property (@(posedge clk) u_gold.read_only_s2_q == u_gate.read_only_s2_q);
   assert property (@(posedge clk) u_gold.run_static_s2_q == u_gate.run_static_s2_q);
   assert property (@(posedge clk) u_gold.table_data_s2_q == u_gate.table_data_s2_q);
+  assert property (@(posedge clk) u_gold.walk_s2_q == u_gate.walk_s2_q);
+  assert property (@(posedge clk) u_gold.check_q == u_gate.check_q);
+  assert property (@(posedge clk) u_gold.synced_q == u_gate.synced_q);
+  assert property (@(posedge clk) u_gold.table_addr_ok_q == u_gate.table_addr_ok_q);
+  assert property (@(posedge clk) u_gold.table_step_ok_q == u_gate.table_step_ok_q);
+  assert property (@(posedge clk) u_gold.table_select_q == u_gate.table_select_q);
+  assert property (@(posedge clk) u_gold.table_block_q == u_gate.table_block_q);
+  assert property (@(posedge clk) u_gold.table_index_q == u_gate.table_index_q);
+  assert property (@(posedge clk) u_gold.walk_index_q == u_gate.walk_index_q);
   assert property (@(posedge clk) u_gold.time_low_s2_q == u_gate.time_low_s2_q);
   assert property (@(posedge clk) u_gold.live_s2_q == u_gate.live_s2_q);
   assert property (@(posedge clk) u_gold.global_data_s2_q == u_gate.global_data_s2_q);
