@@ -138,7 +138,13 @@ The RAMs keep their contents through reset, so a write is decided a cycle
 ahead and its enable comes straight from a flop with reset
 (``position_write_q`` and ``calibration_write_q``, one per block), with the
 address and data taken from the latched request and the captured word, which
-have no reset. An asserting reset can then end a write but never start one.
+have no reset. In a write cycle the RAM address is the request's, whatever
+the lookup flags say. The position word is captured only in the cycle that
+``access_capture_q`` marks as the one after its own read, because a reset
+that clears part of the access state can turn ``ACCESS_WRITE`` into
+``ACCESS_CAPTURE``, and the RAM output then holds the word of the last
+lookup. An asserting reset can then end or repeat a write as addressed but
+never start another one or change its data.
 The write goes ahead only if no lookup of the block can use the RAM in the next
 cycle. For the calibration RAM we know that from s14. For the position RAM we
 take every hit of the block at s12 with ``BYPASS`` clear as a lookup, because

@@ -93,17 +93,38 @@ read goes through the same decode pipeline. A write pulses
 ``ctrl_lane_walk_write`` for its block in the completion cycle, and the entry
 is written at the end of that cycle.
 
-The walk tables have no reset, and the specification says that reset leaves
-them alone, so a reset must never start a walk write or move one to another
-entry. ``rst_n`` reaches the control flops at different times within the
-reset tree's skew, and a strobe decoded from several of them can rise for a
-moment while they clear and write an entry. We therefore set each block's strobe
-in a flop of its own in the check cycle (``walk_write_q``), and take the data
-and the index from flops without reset (``walk_data_q`` in the APB slave and
-``walk_index_q`` in the global registers, a copy that follows the index in
-every cycle). A reset that arrives as a walk write completes can only drop
-that write. ``make elab`` proves this property for every table RAM with
-``syn/table_writes.tcl``.
+The tables have no reset, and the specification says that reset leaves them
+alone, so a reset must never start a table write, move one to another table,
+block or entry, or change its data. ``rst_n`` reaches the flops at different
+times, and nothing bounds that skew, so any flop with reset can take its
+reset value while its neighbours carry on for any number of cycles. A
+multi-bit register cleared in part can hold a value that no access ever
+gave it (``TABLE_ADDR`` cleared to the walk table of block 0, or an
+address cleared from the pair map to ``TABLE_DATA``), and a write decided
+from it would be a write that software never asked for.
+
+We therefore decide table writes only from flops without reset and from
+one-bit flags whose reset value means no write, which an early reset can
+only clear:
+
+* The APB slave keeps the access's address, data and strobes in flops
+  without reset. Only the write bit is reset.
+* It keeps copies of ``TABLE_ADDR`` without reset, which change at the
+  completion of a ``TABLE_ADDR`` write or a ``TABLE_DATA`` access together
+  with the register, and take the register's value in the first cycle after
+  reset (``synced_q`` low), when no access can be under way. Table checks,
+  the walk decode and the block builder's request use these copies.
+* The walk strobe of each block (``walk_write_q``) is set from the check
+  cycle flag (``check_q``), the decoded walk write of the decode stage
+  (``walk_s2_q``), ``synced_q`` and the copies. The index and data
+  (``walk_index_q``, ``walk_data_q``) have no reset and hold from the check
+  cycle.
+* The request to the block builder has no reset and is loaded only with its
+  valid bit.
+
+A reset that arrives during a table access can then complete the write as
+addressed or drop it, and nothing else. ``make elab`` checks this for every
+table RAM with ``syn/table_writes.tcl``.
 
 Position and calibration entries go through the block builder's port. In the
 check cycle we raise ``ctrl_build_table_valid`` with the request and hold both

@@ -131,7 +131,9 @@ reset. While reset is asserted and until that edge:
 Reset returns every register to its reset value, clears every counter, queue,
 buffer and window, sets the time base to 0 and disables every block. It leaves
 the contents of the walk, position and calibration tables untouched, so
-software loads them after power-up. There is a single reset for the whole chip.
+software loads them after power-up. A ``TABLE_DATA`` write that is under way
+when ``rst_n`` falls either writes the entry it addresses with its data, or
+writes nothing. There is a single reset for the whole chip.
 
 Time
 ----
