@@ -376,7 +376,8 @@ module kgl_build_tables
           end
         end
         ACCESS_CAPTURE: begin
-          if (access_position && access_req_q.write) begin
+          // Without its own word a position write is dropped
+          if (access_position && access_req_q.write && access_capture_q) begin
             access_state_q <= ACCESS_WRITE;
           end else begin
             access_state_q <= ACCESS_DONE;
