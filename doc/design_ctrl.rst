@@ -203,6 +203,13 @@ its singles entered admission in that cycle or the five before it. It also
 asserts that no hit of the block leaves the lane from the cycle after the
 relock shows up to its clear.
 
+A second relock reloads the wait. One that shows 95 cycles or less after the
+first takes the first one's place, so only its own clear comes. One that shows
+exactly 96 cycles after the first meets the cycle in which the first clear is
+set, so both clears come, 97 and 193 cycles after the first relock. Neither
+case lets a single of the block in between, because the lane was unlocked or
+in settle all along.
+
 Commit slots come from the time base, one cycle after a count step. At a
 frame boundary the slot is taken, and every count step is a slot when
 ``CTRL.RUN`` is clear or ``FRAME_PERIOD`` is 0 in the step cycle itself. The
@@ -426,7 +433,8 @@ Checkers
        access cycle, active copies that change only after the apply of a taken
        commit or a frame boundary and that hold the shadow words written before
        the apply cycle, an admission clear exactly one cycle after each apply
-       and 97 cycles after each change from unlocked to settle, clamped
+       and 97 cycles after each change from unlocked to settle that no other
+       follows within 95 cycles, clamped
        windows, run-static settings that move only while idle with the run
        bit clear, a legal coincidence delay, the table request held until
        done, event kinds and blocks, frame marks held until taken, a legal slack and ``pslverr`` for an illegal one,

@@ -490,7 +490,11 @@ fails decides the single's one counter.
 
 A relock after a tag error is a clear. A single whose hit left the lane before
 the tag error is admitted against the level before that clear, and every
-single of a later hit against the level after it.
+single of a later hit against the level after it. A second tag error in the
+settle after a relock gives a second clear. No hit leaves the lane in settle,
+so the singles of hits that left it before the first tag error are admitted
+against the level before both clears, and the singles of hits after the
+second relock start from a full bucket.
 
 Buffer entries
 ^^^^^^^^^^^^^^

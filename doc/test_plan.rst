@@ -345,6 +345,20 @@ Tests
        after the bursts must equal the model, and the stream, the counters
        and the identity are checked at the end.
      -
+   * - ``kgl_top_relock_twice``
+     - 16, 14, 128 and 32, 16, 512 (``kgl_top_relock_twice32``)
+     - Block 6 alone, in 13 rounds, takes a ``TOKEN`` commit of depth 2 to 5
+       at rate 0 and settles. Its lane is then valid low for one cycle, in
+       slot (seed + round) mod 4 of an instant, and again 90 to 102 cycles
+       later, so the lane locks again twice, 88 to 104 cycles apart and 96
+       apart in four rounds of each seed. About 2,000 cycles later come
+       depth + 2 pulses 60 instants apart. The model must count two tag
+       errors and accept depth singles and drop two, as the specification
+       has it after the second relock, ``ACCEPTED``, ``ADMISSION_DROP``,
+       ``TAG_ERRORS``, ``DEAD_TIME``, ``DRAIN_LOSS`` and the block's status
+       must equal the model, and the stream, the counters and the identity
+       are checked at the end.
+     -
    * - ``kgl_top_pairs``
      - 16, 14, 128
      - Back-to-back pairs between random blocks under all pairs, kill all
@@ -818,7 +832,7 @@ and the lines below also name the parts of features that no test runs.
      - every test (lock after each enable), ``kgl_top_time`` and
        ``kgl_top_static`` (lane skew 0 to 3), ``kgl_top_counters`` (tag errors
        counted against the model), ``kgl_top_relock``,
-       ``kgl_top_relock_drain``
+       ``kgl_top_relock_drain``, ``kgl_top_relock_twice``
    * - sync that loads the 48-bit time base
      - ``kgl_top_time`` (loaded count read back and the singles after it
        compared, syncs ignored in a run and with singles in flight),
@@ -869,7 +883,7 @@ and the lines below also name the parts of features that no test runs.
    * - token-bucket admission
      - ``kgl_top_chain``, ``kgl_top_overload``, ``kgl_top_isolation``,
        ``kgl_top_frame_counts``, ``kgl_top_relock_bucket`` (the bucket at a
-       relock)
+       relock), ``kgl_top_relock_twice`` (two relocks 88 to 104 cycles apart)
    * - reserved entries and shared pool
      - ``kgl_top_overload`` and ``kgl_top_overload_unsynced`` (known
        failures, see the README), ``kgl_top_delay_backpressure``,

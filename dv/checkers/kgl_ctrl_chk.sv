@@ -389,9 +389,13 @@ module kgl_ctrl_chk
   end
 
   // Cycles since the lane last showed settle right after unlocked, a relock
-  // outside a drain, whose clear comes 97 cycles later
+  // outside a drain, whose clear comes 97 cycles later. A later relock within
+  // 95 cycles takes the place of the earlier one, which then has no clear. A
+  // relock exactly 96 cycles after the earlier one comes as the earlier clear
+  // is set, so that clear still comes, in the cycle after the later relock.
   localparam int unsigned RELOCK_CLEAR_CYCLES = 97;
   int unsigned relock_age_q[NUM_BLOCKS];
+  int unsigned relock_gap_q[NUM_BLOCKS];
   logic [NUM_BLOCKS-1:0] shown_unlocked_q;
   logic [NUM_BLOCKS-1:0] relock_clear;
 
@@ -400,12 +404,14 @@ module kgl_ctrl_chk
       shown_unlocked_q <= '0;
       for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
         relock_age_q[block] <= RELOCK_CLEAR_CYCLES + 1;
+        relock_gap_q[block] <= RELOCK_CLEAR_CYCLES + 1;
       end
     end else begin
       for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
         shown_unlocked_q[block] <= lane_ctrl_state[block] == BLOCK_UNLOCKED;
         if (shown_unlocked_q[block] && lane_ctrl_state[block] == BLOCK_SETTLE) begin
           relock_age_q[block] <= 1;
+          relock_gap_q[block] <= relock_age_q[block];
         end else if (relock_age_q[block] <= RELOCK_CLEAR_CYCLES) begin
           relock_age_q[block] <= relock_age_q[block] + 1;
         end
@@ -415,7 +421,8 @@ module kgl_ctrl_chk
 
   always_comb begin
     for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
-      relock_clear[block] = relock_age_q[block] == RELOCK_CLEAR_CYCLES;
+      relock_clear[block] = relock_age_q[block] == RELOCK_CLEAR_CYCLES ||
+          (relock_age_q[block] == 1 && relock_gap_q[block] == RELOCK_CLEAR_CYCLES - 1);
     end
   end
 

@@ -100,6 +100,7 @@ module tb_kgl_top #(
   `KGL_TOP_TEST(kgl_top_random)
   `KGL_TOP_TEST(kgl_top_drain_relock_early)
   `KGL_TOP_TEST(kgl_top_relock_bucket)
+  `KGL_TOP_TEST(kgl_top_relock_twice)
   `KGL_TOP_TEST(kgl_top_coinc_trickle)
   `KGL_TOP_TEST(kgl_top_coinc_quiet_stall)
 

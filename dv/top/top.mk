@@ -84,6 +84,8 @@ $(eval $(call top_test,kgl_top_accuracy,16 14 128,1 2,+accuracy_script=$(abspath
 $(eval $(call top_test,kgl_top_random,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_drain_relock_early,16 14 128,1 2))
 $(eval $(call top_test,kgl_top_relock_bucket,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_relock_twice,16 14 128,1 2))
+$(eval $(call top_test,kgl_top_relock_twice32,32 16 512,1 2,,kgl_top_relock_twice))
 $(eval $(call top_test,kgl_top_coinc_trickle,16 14 128,1 2 3 4))
 $(eval $(call top_test,kgl_top_coinc_trickle32,32 16 512,3 4,,kgl_top_coinc_trickle))
 $(eval $(call top_test,kgl_top_coinc_trickle_wide,16 14 128,1 2 3 4,+window=32,kgl_top_coinc_trickle))
