@@ -199,20 +199,25 @@ module kgl_top_chk
 
   // From the cycle after a relock shows, no hit leaves the lane until its
   // clear. Hits from before the lock loss have left by then, and the first
-  // hit of the settle comes only long after the clear.
+  // hit of the settle comes only long after the clear. A clear in the cycle
+  // right after a relock belongs to an earlier relock 96 cycles before, so it
+  // does not end the wait.
   logic [NUM_BLOCKS-1:0] unlocked_q;
+  logic [NUM_BLOCKS-1:0] relock_shown_q;
   logic [NUM_BLOCKS-1:0] relock_waiting_q;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       unlocked_q <= '0;
+      relock_shown_q <= '0;
       relock_waiting_q <= '0;
     end else begin
       for (int block = 0; block < int'(NUM_BLOCKS); block++) begin
         unlocked_q[block] <= lane_ctrl_state[block] == BLOCK_UNLOCKED;
+        relock_shown_q[block] <= unlocked_q[block] && lane_ctrl_state[block] == BLOCK_SETTLE;
         if (unlocked_q[block] && lane_ctrl_state[block] == BLOCK_SETTLE) begin
           relock_waiting_q[block] <= 1'b1;
-        end else if (ctrl_admit_block_clear[block]) begin
+        end else if (ctrl_admit_block_clear[block] && !relock_shown_q[block]) begin
           relock_waiting_q[block] <= 1'b0;
         end
       end
