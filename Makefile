@@ -96,7 +96,7 @@ LINT_STAMPS += $(foreach file,$(FORMAT_FILES),$(call format_stamp,$(file)))
 LINT_ITEMS += $(foreach file,$(FORMAT_FILES),$(call format_stamp,$(file)):$(file))
 ELAB_ITEMS := $(foreach config,$(ELAB_TOPS),$(call elab_stamp,$(config)):$(config))
 
-# Proof that no reset starts a table write, at the smallest build
+# Proof that no reset raises, moves or changes a table write, at the smallest build
 TABLE_WRITES_PARAMS := NUM_BLOCKS=4 SAMPLE_WIDTH=12 MERGE_DEPTH=64
 ELAB_STAMPS += $(BUILD)/elab/table_writes.ok
 ELAB_ITEMS += $(BUILD)/elab/table_writes.ok:table_writes

@@ -2507,16 +2507,41 @@ Table writes at reset
 
 The walk, position and calibration tables have no reset, and an asserting
 ``rst_n`` reaches the flops at different times within the reset tree's skew.
+A reset may let a table write that is under way complete as addressed, or
+drop it, but it must never raise a write, move one or change its data.
 ``make elab`` therefore runs ``syn/table_writes.tcl`` on ``kgl_top`` at 4
 blocks, 12-bit samples and merge depth 64. It must find exactly one walk,
 one position and one calibration RAM per block (12 at this size), each with
-one write port, and any other count stops the check. For each write enable
-it proves with Yosys ``sat`` over two steps that no subset of the
-asynchronously reset flops taking its reset value can raise the enable from
-0, with every flop, input and RAM read free.
-It also shows that each enable can rise at all. Every other RAM is left out,
-because reset empties or refills it before anything reads it. All 12
-enables pass.
+one write port, and any other count stops the check.
+
+The check builds two copies of ``kgl_top`` that start from the same arbitrary
+state and see the same inputs. In the first no reset arrives. In the second
+the reset reaches each bit of every flop with an asynchronous reset at a step
+of its own, or never, and holds it at its reset value from then on, while the
+flop's state still takes D. Yosys ``sat`` then proves over three clock steps
+(two edges) that whenever the second copy writes a bit of a table RAM, the
+first writes the same bit in the same step, at the same address and with the
+same data. The shortest failing case is printed: the flops that the reset
+reaches at each step, the flops whose values then differ between the copies,
+and the write ports of both. The check also shows that each write enable can
+rise at all. The whole check took 193 seconds and 0.63 GB of memory on the
+8-core build machine.
+
+The check differs from the rule above in these ways:
+
+- A write that the reset only delays or brings forward fails it, although
+  the rule allows it.
+- It starts from any state, so it can fail on a state that the design never
+  reaches (an unused state encoding, for example).
+- It sees only effects that reach a table RAM within two clock edges.
+- Both copies read the same data from every RAM, whose contents are not
+  modelled, and see the same inputs even where their outputs (``pready``,
+  for example) differ.
+
+Every other RAM is left out, because reset empties or refills it before
+anything reads it. On the present RTL all 12 write ports fail (see the
+README's known issues).
+
 The lookahead that lets a position or calibration write go a cycle ahead of
 its RAM is checked in simulation by ``table_write_alone`` in
 ``kgl_blockbuild_chk``: no write enable of a block is high in a cycle in which

@@ -1,6 +1,9 @@
-// Flop models for the table write check. A flop with an asynchronous reset
-// holds its value from the first step to the second or takes its reset value
-// there, bit by bit and at will. Every other flop holds its value.
+// Flop models for the table write check. Every flop keeps its state in a
+// plain $dff that takes D at every step. In the copy mapped with KGL_MIXED, a
+// flop with an asynchronous reset also has one arrival flag per bit, which
+// can rise at any step and then stays high, and the flop shows its reset
+// value while the flag is high. The arrival input is left undriven, which
+// sat treats as free at every step.
 (* techmap_celltype = "$aldff" *)
 module kgl_table_writes_aldff (
     CLK,
@@ -15,30 +18,20 @@ module kgl_table_writes_aldff (
   input CLK, ALOAD;
   input [WIDTH-1:0] AD, D;
   output [WIDTH-1:0] Q;
-  wire [WIDTH-1:0] reset;
+  (* keep, kgl_state *) wire [WIDTH-1:0] state;
 
-  \$anyseq #(.WIDTH(WIDTH)) u_reset (.Y(reset));
-  \$dff #(.WIDTH(WIDTH), .CLK_POLARITY(1'b1)) u_state (.CLK(CLK), .D((reset & AD) | (~reset & Q)), .Q(Q));
-endmodule
+  \$dff #(.WIDTH(WIDTH), .CLK_POLARITY(1'b1)) u_state (.CLK(CLK), .D(D), .Q(state));
+`ifdef KGL_MIXED
+  wire [WIDTH-1:0] arrive;
+  wire [WIDTH-1:0] arrived;
+  (* keep, kgl_reached *) wire [WIDTH-1:0] reached = arrived | arrive;
+  (* keep, kgl_value *) wire [WIDTH-1:0] value = (reached & AD) | (~reached & state);
 
-(* techmap_celltype = "$adff" *)
-module kgl_table_writes_adff (
-    CLK,
-    ARST,
-    D,
-    Q
-);
-  parameter WIDTH = 1;
-  parameter CLK_POLARITY = 1;
-  parameter ARST_POLARITY = 1;
-  parameter ARST_VALUE = 0;
-  input CLK, ARST;
-  input [WIDTH-1:0] D;
-  output [WIDTH-1:0] Q;
-  wire [WIDTH-1:0] reset;
-
-  \$anyseq #(.WIDTH(WIDTH)) u_reset (.Y(reset));
-  \$dff #(.WIDTH(WIDTH), .CLK_POLARITY(1'b1)) u_state (.CLK(CLK), .D((reset & ARST_VALUE) | (~reset & Q)), .Q(Q));
+  \$dff #(.WIDTH(WIDTH), .CLK_POLARITY(1'b1)) u_arrived (.CLK(CLK), .D(reached), .Q(arrived));
+  assign Q = value;
+`else
+  assign Q = state;
+`endif
 endmodule
 
 (* techmap_celltype = "$dff" *)
@@ -52,6 +45,8 @@ module kgl_table_writes_dff (
   input CLK;
   input [WIDTH-1:0] D;
   output [WIDTH-1:0] Q;
+  (* keep, kgl_state *) wire [WIDTH-1:0] state;
 
-  \$dff #(.WIDTH(WIDTH), .CLK_POLARITY(1'b1)) u_state (.CLK(CLK), .D(Q), .Q(Q));
+  \$dff #(.WIDTH(WIDTH), .CLK_POLARITY(1'b1)) u_state (.CLK(CLK), .D(D), .Q(state));
+  assign Q = state;
 endmodule

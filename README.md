@@ -120,7 +120,7 @@ SciPy. The Yosys elaboration reads the ASAP7 macro Liberty files from `$FLOW_HOM
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every unit and on `kgl_top` in the default build and four corners of the parameter sweep, and `verible-verilog-format --verify` on every file of `rtl/` |
 | `make test` | the wrapper, merge, coincidence, egress singles scheduler, cascade and control unit tests on seeds 1 to 3, the lane tests on seed 1 (`kgl_lane_random` on seeds 1 to 8), the top-level tests on seeds 1 and 2 (the snapshot and isolation tests on seed 1, `kgl_top_coinc_trickle` and `kgl_top_coinc_trickle_wide` on seeds 1 to 4, `kgl_top_coinc_trickle32` on seeds 3 and 4), the two-chip cascade tests of `dv/ring/` on seeds 1 and 2, the C model and generator self-tests, and the target 1 measurement |
-| `make elab` | Yosys elaboration of every unit and of `kgl_top` with latch, loop and driver checks, and a sat proof at the smallest build that no reset can start a write into a walk, position or calibration table |
+| `make elab` | Yosys elaboration of every unit and of `kgl_top` with latch, loop and driver checks, and a sat proof at the smallest build that no reset can raise, move or change a write into a walk, position or calibration table |
 | `make target1` | target 1 on the lane against the NumPy/SciPy model |
 | `make targets` | target 2 at full length (10,000 singles, two seeds, 10 Gb/s and throttled link) |
 | `make target3` | target 3 at full length (1,000 snapshots per block, two weight sets) |
@@ -275,10 +275,18 @@ built yet.
   `rst_n` reaches those flops more than one clock period before it reaches
   the strobe flop, the strobe can be set for entry 0 of the walk table of
   block 0 and write it. Nothing in the constraints bounds the skew of the
-  reset assertion. `syn/table_writes.tcl` checks only the combinational cone
-  of each write enable, with every flop holding its value, so it cannot see
-  a case that passes through a flop's input, nor whether the address and
-  data of a write already under way stay put. Not mended.
+  reset assertion. Not mended.
+- `make elab` fails, because `syn/table_writes.tcl` finds a reset that
+  raises, moves or changes a write on all 12 table write ports. On the walk
+  ports it prints a write moved to another entry by the reset of the index,
+  its data changed by the reset of `wdata_q`, and a write raised when the
+  access state is partly reset to the check cycle. With the APB flops held
+  out of reset it finds the case above: a position write in its check cycle,
+  `TABLE_SELECT` and the block reset, and `walk_write_q[0]` set at the next
+  edge. On the position and calibration ports the RAM address changes in a
+  write cycle when the reset clears a lookup's valid bit. The check follows
+  the reset through two clock edges from any state, and both runs read the
+  same data from every RAM.
 - The cover point `kgl_top_cov.c_merge_held_long_stall` (the merge held
   through a long link stall) is listed in `COVERAGE_KNOWN_MISS`, because the
   coverage run of `kgl_top_backlog`, the test meant to reach it, does not.
