@@ -2524,8 +2524,8 @@ first writes the same bit in the same step, at the same address and with the
 same data. The shortest failing case is printed: the flops that the reset
 reaches at each step, the flops whose values then differ between the copies,
 and the write ports of both. The check also shows that each write enable can
-rise at all. The whole check took 193 seconds and 0.63 GB of memory on the
-8-core build machine.
+rise at all. The whole check took 193 to 241 seconds and at most 0.71 GB of
+memory on the 8-core build machine.
 
 The check differs from the rule above in these ways:
 

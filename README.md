@@ -277,16 +277,26 @@ built yet.
   block 0 and write it. Nothing in the constraints bounds the skew of the
   reset assertion. Not mended.
 - `make elab` fails, because `syn/table_writes.tcl` finds a reset that
-  raises, moves or changes a write on all 12 table write ports. On the walk
-  ports it prints a write moved to another entry by the reset of the index,
-  its data changed by the reset of `wdata_q`, and a write raised when the
-  access state is partly reset to the check cycle. With the APB flops held
-  out of reset it finds the case above: a position write in its check cycle,
-  `TABLE_SELECT` and the block reset, and `walk_write_q[0]` set at the next
-  edge. On the position and calibration ports the RAM address changes in a
-  write cycle when the reset clears a lookup's valid bit. The check follows
-  the reset through two clock edges from any state, and both runs read the
-  same data from every RAM.
+  raises, moves or changes a write on all 12 table write ports. The check
+  follows the reset through two clock edges from any state, and both runs
+  read the same data from every RAM. It prints these cases:
+  - Walk ports, after two edges: an unused code (5) of the APB access state
+    partly reset to the decode state, and an access in its decode cycle
+    while the one before completes, with `pready_q` or `table_addr_ok_q`
+    reset so that the copy of `TABLE_ADDR` keeps its old index. The APB
+    state machine does not seem to reach either start state. Over one edge
+    the walk ports pass.
+  - Position and calibration ports, after one edge: unused codes (5 and 7)
+    of the block builder's access state partly reset to the issue or write
+    state, which starts a write.
+  - Position ports: `access_capture_q` reset while the access goes on to its
+    write, so the word read for it is not taken and an older word is written
+    back with the new entry. From the capture cycle of a position write this
+    takes two edges and changes the other 15 entries of that word.
+  - A position or calibration write that waits for a lookup of its block is
+    issued a cycle early when the reset clears the lookup's valid bit. Its
+    address and data are the request's, which the rule allows, but the check
+    compares the two runs step by step.
 - The cover point `kgl_top_cov.c_merge_held_long_stall` (the merge held
   through a long link stall) is listed in `COVERAGE_KNOWN_MISS`, because the
   coverage run of `kgl_top_backlog`, the test meant to reach it, does not.
