@@ -123,8 +123,10 @@ only clear:
   valid bit.
 
 A reset that arrives during a table access can then complete the write as
-addressed or drop it, and nothing else. ``make elab`` checks this for every
-table RAM with ``syn/table_writes.tcl``.
+addressed or drop it, in the cases we have worked through. ``make elab``
+checks every table RAM with ``syn/table_writes.tcl`` from any state, and it
+still fails there on states that partly reset binary state codes, which the
+README lists.
 
 Position and calibration entries go through the block builder's port. In the
 check cycle we raise ``ctrl_build_table_valid`` with the request and hold both

@@ -269,34 +269,39 @@ built yet.
   The records themselves are checked by `a_pairs_complete` in every run.
   `kgl_top_coinc_trickle` runs the same case at 20/64 sample, where no single
   is refused.
-- The walk write strobe of each block is a flop of its own, but the flops
-  that decide it (the APB access state and `TABLE_SELECT`, block and index)
-  are reset to the walk table, block 0 and entry 0. If the assertion of
-  `rst_n` reaches those flops more than one clock period before it reaches
-  the strobe flop, the strobe can be set for entry 0 of the walk table of
-  block 0 and write it. Nothing in the constraints bounds the skew of the
-  reset assertion. Not mended.
-- `make elab` fails, because `syn/table_writes.tcl` finds a reset that
-  raises, moves or changes a write on all 12 table write ports. The check
-  follows the reset through two clock edges from any state, and both runs
-  read the same data from every RAM. It prints these cases:
+- Table writes at reset are decided from flops without reset (the APB
+  request, copies of `TABLE_ADDR`, the walk index and data, the block
+  builder's request and read word) and from one-bit flags that reset to 'no
+  write', so a reset that reaches a few flops of a table access early drops
+  or completes that write in the cases worked through in
+  `doc/design_ctrl.rst`. The two access state machines (`kgl_ctrl_apb` and
+  `kgl_build_tables`) are still binary coded, though, and a write can still
+  wait on a lookup flag that reset clears. `syn/table_writes.tcl` therefore
+  fails on all 12 table write ports, so `table_writes` is in `KNOWN_FAILS`
+  and `make elab` lists it apart. The check follows the reset through two
+  clock edges from any state, and both runs read the same data from every
+  RAM. On the current RTL it prints cases of these kinds:
   - Walk ports, after two edges: an unused code (5) of the APB access state
     partly reset to the decode state, and an access in its decode cycle
     while the one before completes, with `pready_q` or `table_addr_ok_q`
-    reset so that the copy of `TABLE_ADDR` keeps its old index. The APB
-    state machine does not seem to reach either start state. Over one edge
-    the walk ports pass.
+    reset so that the copy of `TABLE_ADDR` keeps its old index. Neither
+    start state is known to be reachable, but that is not proved. Over one
+    edge the walk ports pass.
   - Position and calibration ports, after one edge: unused codes (5 and 7)
     of the block builder's access state partly reset to the issue or write
     state, which starts a write.
-  - Position ports: `access_capture_q` reset while the access goes on to its
-    write, so the word read for it is not taken and an older word is written
-    back with the new entry. From the capture cycle of a position write this
-    takes two edges and changes the other 15 entries of that word.
   - A position or calibration write that waits for a lookup of its block is
     issued a cycle early when the reset clears the lookup's valid bit. Its
     address and data are the request's, which the rule allows, but the check
     compares the two runs step by step.
+
+  The check also found that a reset reaching only `access_capture_q` let a
+  position write go on with an older word. That is mended (the write is
+  dropped without its own word), but with the ports failing earlier on the
+  cases above the check cannot show the mend, and no simulation test covers
+  it. Mending the rest means one-hot access states with one-bit decodes and
+  a lookup hold-off that reset cannot release, which changes `kgl_ctrl` and
+  `kgl_blockbuild` and needs both laid out again.
 - The cover point `kgl_top_cov.c_merge_held_long_stall` (the merge held
   through a long link stall) is listed in `COVERAGE_KNOWN_MISS`, because the
   coverage run of `kgl_top_backlog`, the test meant to reach it, does not.
