@@ -306,7 +306,9 @@ set. Both lists are in ``syn/syn.mk`` (``RESET_HIGH_<module>`` and
        (the walk table is never reset)
    * - ``kgl_ctrl``
      - none
-     - ``ctrl_lane_walk_data``
+     - ``ctrl_lane_walk_data``, ``ctrl_lane_walk_index``,
+       ``ctrl_build_table_req`` (flops without reset, so that a reset cannot
+       move or change a table write)
    * - ``kgl_coinc``
      - ``egress_coinc_prompt_ready``, ``egress_coinc_delayed_ready``
      - ``coinc_egress_prompt``, ``coinc_egress_delayed``
@@ -380,24 +382,24 @@ flow alone, on a shared machine.
      - 190 min
      - pass
    * - ``kgl_blockbuild``
-     - 31,699
+     - 31,542
      - all
      - 0
-     - 163.5
-     - 58.0
-     - 312.4
-     - 17.2
-     - 37 min
+     - 203.6
+     - 42.0
+     - 329.6
+     - 0.1
+     - 35 min
      - pass
    * - ``kgl_ctrl``
-     - 64,250
+     - 64,389
      - all
      - 0
-     - 522.0
-     - 19.2
-     - 887.3
-     - 17.1
-     - 50 min
+     - 456.3
+     - 39.1
+     - 825.4
+     - 21.5
+     - 67 min
      - pass
    * - ``kgl_lane``
      - 47,351
@@ -438,39 +440,41 @@ than the estimates that CTS and global route repair against, so
 layout of commit 4778814, before the scheduler change and with rows cut 2 um
 around the macros, had WC +333.9 / +35.2 ps and BC +835.6 / +10.3 ps.
 
-The ``kgl_blockbuild`` row is from commit 52f309f, whose block builder RTL
-is the current one, with the position and calibration writes decided a
-cycle ahead. It ran with ``NUM_CORES=6`` beside the gate-level checks, and
-its detailed routing took 40 minutes for five iterations (6,938 violations
-after the first, none after the fifth) and peaked at 13.9 GB.
+The ``kgl_blockbuild`` row is from commit 2669f1d, with the table writes
+decided from flops without reset and a flag for the captured word. It ran
+with ``NUM_CORES=6`` beside the gate-level checks, and its detailed routing
+took 17 minutes for five iterations (6,838 violations after the first, none
+after the fifth) and peaked at 13.7 GB. The block builder has one change
+since (033afb5, a position write without its own word is dropped), and its
+layout with ``NUM_CORES=4`` beside a CI run did not finish in time.
 ``syn/config.mk`` cuts rows 3 um around every macro (``MACRO_ROWS_HALO_X``
 and ``_Y``), one more than the placement halo, because with rows cut at the
 halo the resizer once put buffers into a sliver of rows between two
 position table macros that the detailed placer could not legalize. The
 worst setup path at the slow corner runs straight through the unit
-(``lane_build_hit_valid[1]`` to ``build_ctrl_idle``, 5 cells), and the
-tightest hold path at the fast corner is a calibration write enable
-register into the write enable of its macro (17.2 ps). The layout of the
-release block builder (commit f098847, 31,458 cells) had WC +111.7 /
-+26.4 ps and BC +283.4 / +20.7 ps. ``kgl_merge`` has no macro, so the row
-cut does not change its layout.
+(``lane_build_hit_valid[2]`` to ``build_ctrl_idle``, 5 cells). The tightest
+hold path at the fast corner is a position write enable register into the
+write enable of its macro, with 0.1 ps to spare. That is positive but thin,
+and the flow's hold margin of 20 ps is applied before routing only. The
+layout of commit 52f309f had WC +163.5 / +58.0 ps and BC +312.4 / +17.2 ps,
+and that of the release block builder (commit f098847, 31,458 cells) WC
++111.7 / +26.4 ps and BC +283.4 / +20.7 ps. ``kgl_merge`` has no macro, so
+the row cut does not change its layout.
 
-The ``kgl_ctrl`` row is from commit 0a58551, whose controller RTL is the
-current one but for a comment, with the registered walk write strobe, the admission clear at
-a relock and the cascade registers. It is the largest unit laid out (9,706
-flops). Its detailed routing peaked at 20.0 GB, which is more than this
-machine can give beside any other build, so it was run alone with
-``NUM_CORES=6``. The flow was resumed at detailed routing from the global
-route of a run that the out-of-memory killer had stopped there, with the
-same RTL and configuration, and the runtime is the sum of the stage logs.
-Detailed routing took 30 minutes for seven iterations (16,224 violations
-after the first, none after the seventh). The worst setup path at the slow
-corner runs from the input ``egress_ctrl_frame_taken`` into a frame-mark
-count capture (``u_frame/current_counts_q[341]``, 8 cells), and the
-tightest hold path at the fast corner is a cascade event input straight
-into its first register (``casc_ctrl_events[1]`` to
-``u_counters/casc_events_s1_q[1]``, 17.1 ps). The layout of the release
-controller (commit a0f9315, 57,636 cells) had WC +534.9 / +26.3 ps and BC
+The ``kgl_ctrl`` row is from commit 2669f1d, whose controller RTL is the
+current one, with the table writes decided from flops without reset. It is
+the largest unit laid out (9,730 flops). Its detailed routing peaked at
+19.7 GB, which is more than this machine can give beside any other large
+build, so it was run with ``NUM_CORES=6`` and nothing but small simulations
+beside it. Detailed routing took 36 minutes for five iterations (15,790
+violations after the first, none after the fifth). The worst setup path at
+the slow corner runs from the input ``egress_ctrl_frame_taken`` into a
+frame-mark count capture (``u_frame/current_counts_q[91]``, 7 cells), and
+the tightest hold path at the fast corner is the table read data input
+straight into the APB read data register (``build_ctrl_table_data[9]`` to
+``u_apb/apb_prdata[9]``, 21.5 ps). The layout of commit 0a58551 had WC
++522.0 / +19.2 ps and BC +887.3 / +17.1 ps, and that of the release
+controller (commit a0f9315, 57,636 cells) WC +534.9 / +26.3 ps and BC
 +884.0 / +19.6 ps, with a peak of 17.3 GB.
 
 The ``kgl_coinc`` row is from commit 05737af, whose coincidence RTL is the
@@ -515,23 +519,24 @@ commit 7c889a0, without the margin, had WC +411.9 / +19.5 ps and BC +894.9 /
 
 ``make pnr-reset`` passes on every layout of the table: ``kgl_merge`` of
 commit e753b7b, ``kgl_lane`` of efdde35, ``kgl_egress`` of commit 7ecc618,
-``kgl_blockbuild`` of commit 52f309f, ``kgl_admit`` of commit f098847,
-``kgl_ctrl`` of commit 0a58551 and ``kgl_coinc`` of commit 05737af. Every control output of the routed
+``kgl_blockbuild`` of commit 2669f1d, ``kgl_admit`` of commit f098847,
+``kgl_ctrl`` of commit 2669f1d (with the payloads of commit 53788f4) and ``kgl_coinc`` of commit 05737af. Every control output of the routed
 netlist is known at each of the 4 cycles in reset and the 32 cycles after
 it.
 
 Netlist checks
 ^^^^^^^^^^^^^^
 
-On commit 52f309f, whose RTL is the current one but for a comment,
-``make gate-test`` and ``make gate-reset`` both pass. The netlist at the
-layout size holds 445,954 cells and 42 RAM macros. The chain test ran in
-full on it with the same stream as the RTL run of the same commit (59
-singles, 22 prompt coincidences, 7 frame marks and 254 beats) in 906 s of
-wall time, and the whole target took 75 minutes beside the layout of
-``kgl_blockbuild``, with a peak of 6.3 GB in the Verilator build of the
-gate-level bench. Every output of the netlist but ``m_casc_tdata`` was known in every
-cycle of reset and the 32 after it.
+On commit 2669f1d, ``make gate-test`` and ``make gate-reset`` both pass.
+The netlist at the layout size holds 445,522 cells and 42 RAM macros. The
+chain test ran in full on it with the same stream as the RTL run of the same
+commit (59 singles, 22 prompt coincidences, 7 frame marks and 254 beats) in
+650 s of wall time, beside the layout of ``kgl_blockbuild``, with a peak of
+6.3 GB in the Verilator build of the gate-level bench. On commit 930e29c,
+with the block builder's last change, ``make gate-reset`` passes (every
+output of the netlist but ``m_casc_tdata`` known in every cycle of reset and
+the 32 after it), and the bench build of ``make gate-test`` was stopped to
+leave memory to a layout, so the chain test did not run on that netlist.
 
 On commit e97c4b1, whose RTL is the release's, both targets passed as well,
 on a netlist of 347,310 cells, with the same stream in 851 s of wall time.
@@ -864,6 +869,20 @@ column.
      - 8,723
      - 32
      - 157.5
+   * - ``kgl_ctrl``
+     - 2669f1d
+     - 185,093
+     - 26,138.6
+     - 33,888
+     - 0
+     - 766.6
+   * - ``kgl_blockbuild``
+     - 2669f1d
+     - 56,437
+     - 35,346.0
+     - 8,724
+     - 32
+     - 157.5
 
 The ``kgl_coinc`` row of fcf9fe0 runs on the ring of 32 blocks with the gap
 rule, and its worst path is an input path (``casc_coinc_progress[0]`` into the
@@ -894,6 +913,14 @@ at 16 blocks, 14 at 32), and at 32 blocks the worst register-to-register
 path has 772.2 ps. The ``kgl_blockbuild`` row of 0a58551 has the table
 writes decided a cycle ahead, and its worst path still runs straight
 through the unit.
+The rows of 2669f1d have the table writes decided from flops without reset
+and one-bit flags. The worst path of ``kgl_ctrl`` at 16 blocks is again the
+input ``sync`` into the APB read data register (14 cells), and at 32 blocks
+the input ``casc_ctrl_status[0]`` into the APB read stage (14 cells). The
+worst path of ``kgl_blockbuild`` still runs straight through the unit
+(``lane_build_hit_valid[14]`` to ``build_ctrl_idle``, 6 cells). The block
+builder has one change since 2669f1d (a position write without its own word
+is dropped), which has not been synthesized at 16 blocks.
 
 The worst paths of the newest run of each unit at 16 blocks (the lane at
 16 bits) are these. The ``kgl_blockbuild`` run of 0a58551 recorded only
@@ -937,9 +964,9 @@ path of the run of c65f04a.
      - ``ctrl_egress_share_cfg[294]`` to ``u_snap_sched/deficit_q[58]``
      - 19
    * - ``kgl_ctrl``
-     - 0a58551
-     - ``sync`` to ``u_apb/apb_prdata[27]``
-     - 16
+     - 2669f1d
+     - ``sync`` to ``u_apb/apb_prdata[30]``
+     - 14
 
 ``kgl_merge`` drives its pop outputs to the admission unit from flops,
 because a path straight through a unit has only the 444 ps between the two
@@ -1022,6 +1049,13 @@ has not been synthesized at 32 blocks.
      - 66,073
      - 0
      - 760.8
+   * - ``kgl_ctrl``
+     - 2669f1d
+     - 362,528
+     - 51,084.5
+     - 66,097
+     - 0
+     - 884.5
    * - ``kgl_ctrl``
      - 2ce43ae
      - 325,745
