@@ -445,8 +445,9 @@ decided from flops without reset and a flag for the captured word. It ran
 with ``NUM_CORES=6`` beside the gate-level checks, and its detailed routing
 took 17 minutes for five iterations (6,838 violations after the first, none
 after the fifth) and peaked at 13.7 GB. The block builder has one change
-since (033afb5, a position write without its own word is dropped), and its
-layout with ``NUM_CORES=4`` beside a CI run did not finish in time.
+since (033afb5, a position write without its own word is dropped). Its
+layout with ``NUM_CORES=4`` was stopped in detailed routing, to leave the
+machine to a CI run, so that change has not been laid out.
 ``syn/config.mk`` cuts rows 3 um around every macro (``MACRO_ROWS_HALO_X``
 and ``_Y``), one more than the placement halo, because with rows cut at the
 halo the resizer once put buffers into a sliver of rows between two
