@@ -302,6 +302,13 @@ built yet.
   it. Mending the rest means one-hot access states with one-bit decodes and
   a lookup hold-off that reset cannot release, which changes `kgl_ctrl` and
   `kgl_blockbuild` and needs both laid out again.
+- `.ci/run` has not finished on the current tree. A run on a fresh clone of
+  221a72a (whose code is the current one) was held back for memory by a
+  layout beside it and was stopped in its test stage: lint 104 clean, and
+  152 simulation runs passed with only the seven known failures failing,
+  among them `kgl_top_relock_twice` on seeds 1 and 2. The 32-block runs of
+  that test, the elaboration, proofs, coverage and planted faults did not
+  run in it.
 - The cover point `kgl_top_cov.c_merge_held_long_stall` (the merge held
   through a long link stall) is listed in `COVERAGE_KNOWN_MISS`, because the
   coverage run of `kgl_top_backlog`, the test meant to reach it, does not.
