@@ -125,8 +125,7 @@ SEEDS ?= 1 2 3
 
 # Failing tests and checks kept in the suite, by top module or item name
 # (see the README)
-KNOWN_FAILS ?= tb_kgl_top_overload tb_kgl_top_overload_unsynced tb_kgl_top_coinc_trickle_wide \
-  table_writes
+KNOWN_FAILS ?= tb_kgl_top_overload tb_kgl_top_overload_unsynced tb_kgl_top_coinc_trickle_wide
 TEST_TIMEOUT ?= 1200
 
 $(foreach test,$(UNIT_TESTS),$(eval TEST_DIR_$(notdir $(test)) := $(test)))

@@ -108,10 +108,11 @@ In other words the word address is bits 11:4 of the table index and the byte
 is bits 3:0. The calibration word of crystal ``c`` is word ``c``, with the
 25-bit entry in the low bits and zeros above.
 
-The table port takes one request at a time. A request is latched when
-``ctrl_build_table_valid`` is seen, and ``build_ctrl_table_done`` is a
-one-cycle pulse with the read data on ``build_ctrl_table_data``. The request
-must stay valid until done and drop in the cycle after it. An access uses the
+The table port takes one request at a time. ``ctrl_build_table_valid`` is a
+one-cycle start, in which the request is latched, and
+``build_ctrl_table_done`` is a one-cycle pulse with the read data on
+``build_ctrl_table_data``. The request holds from the start until done, and
+no start comes while a request is under way. An access uses the
 RAM only in a cycle in which no lookup of the same block needs it, so lookups
 always go first.
 
@@ -139,12 +140,14 @@ ahead and its enable comes straight from a flop with reset
 (``position_write_q`` and ``calibration_write_q``, one per block), with the
 address and data taken from the latched request and the captured word, which
 have no reset. In a write cycle the RAM address is the request's, whatever
-the lookup flags say. The position word is captured only in the cycle that
-``access_capture_q`` marks as the one after its own read, because a reset
-that clears part of the access state can turn ``ACCESS_WRITE`` into
-``ACCESS_CAPTURE``, and the RAM output then holds the word of the last
-lookup. An asserting reset can then end or repeat a write as addressed but
-never start another one or change its data.
+the lookup flags say. The access states (issue, capture, write, done) are
+one flop each with none set for idle, and every action is decoded from one
+of them, so a reset that reaches some of them leaves the state it was or
+idle and never another one. An access starts only on the one-cycle start, so
+a block builder whose state the reset has cleared does not take the same
+request again. An asserting reset can then let a write complete as
+addressed, a cycle or more early if it clears a lookup that the write waits
+for, or drop it, but never start another one or change its data.
 The write goes ahead only if no lookup of the block can use the RAM in the next
 cycle. For the calibration RAM we know that from s14. For the position RAM we
 take every hit of the block at s12 with ``BYPASS`` clear as a lookup, because

@@ -114,23 +114,29 @@ only clear:
   with the register, and take the register's value in the first cycle after
   reset (``synced_q`` low), when no access can be under way. Table checks,
   the walk decode and the block builder's request use these copies.
+* The access states (decode, check, table, done) are one flop each, with
+  none set for idle, and every action is decoded from one of them. A reset
+  that reaches some of them leaves the state it was or idle, never another.
 * The walk strobe of each block (``walk_write_q``) is set from the check
-  cycle flag (``check_q``), the decoded walk write of the decode stage
+  state (``check_q``), the decoded walk write of the decode stage
   (``walk_s2_q``), ``synced_q`` and the copies. The index and data
   (``walk_index_q``, ``walk_data_q``) have no reset and hold from the check
   cycle.
 * The request to the block builder has no reset and is loaded only with its
-  valid bit.
+  start, which is a one-cycle pulse.
 
 A reset that arrives during a table access can then complete the write as
-addressed or drop it, in the cases we have worked through. ``make elab``
-checks every table RAM with ``syn/table_writes.tcl`` from any state, and it
-still fails there on states that partly reset binary state codes, which the
-README lists.
+addressed or drop it. ``make elab`` runs ``syn/table_writes.tcl``, which
+proves that for every table RAM over two clock edges from any state that
+the design reaches, with the reset reaching the flops at any times and in
+any order. It does not cover a reset that reaches only the valid flops of
+the block builder's hit pipeline, which it applies to both runs alike
+(section Tables of the block builder design says why).
 
-Position and calibration entries go through the block builder's port. In the
-check cycle we raise ``ctrl_build_table_valid`` with the request and hold both
-until ``build_ctrl_table_done``, then complete the access in the next cycle.
+Position and calibration entries go through the block builder's port. At the
+end of the check cycle we raise ``ctrl_build_table_valid`` for one cycle with
+the request, hold the request until ``build_ctrl_table_done``, then complete
+the access in the next cycle.
 The read data is cut to the entry width (8 or 25 bits). The index steps after
 every table access that completes without an error.
 
@@ -459,8 +465,8 @@ Checkers
        and 97 cycles after each change from unlocked to settle that no other
        follows within 95 cycles, clamped
        windows, run-static settings that move only while idle with the run
-       bit clear, a legal coincidence delay, the table request held until
-       done, event kinds and blocks, frame marks held until taken, a legal slack and ``pslverr`` for an illegal one,
+       bit clear, a legal coincidence delay, a table start only with no request
+       under way and the request held until done, event kinds and blocks, frame marks held until taken, a legal slack and ``pslverr`` for an illegal one,
        no position while ENABLE is clear, the coincidence ring settings equal
        to the cascade settings, a symmetric pair map that is the own map
        while ENABLE is clear, ``ctrl_casc_idle``, and ``ctrl_casc_restart``

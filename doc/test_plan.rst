@@ -2528,33 +2528,50 @@ blocks, 12-bit samples and merge depth 64. It must find exactly one walk,
 one position and one calibration RAM per block (12 at this size), each with
 one write port, and any other count stops the check.
 
-The check builds two copies of ``kgl_top`` that start from the same arbitrary
-state and see the same inputs. In the first no reset arrives. In the second
-the reset reaches each bit of every flop with an asynchronous reset at a step
-of its own, or never, and holds it at its reset value from then on, while the
+The check builds two copies of ``kgl_top`` that start from the same state
+and see the same inputs. In the first no reset arrives. In the second the
+reset reaches each bit of every flop with an asynchronous reset at a step of
+its own, or never, and holds it at its reset value from then on, while the
 flop's state still takes D. Yosys ``sat`` then proves over three clock steps
 (two edges) that whenever the second copy writes a bit of a table RAM, the
 first writes the same bit in the same step, at the same address and with the
 same data. The shortest failing case is printed: the flops that the reset
 reaches at each step, the flops whose values then differ between the copies,
 and the write ports of both. The check also shows that each write enable can
-rise at all. The whole check took 193 to 241 seconds and at most 0.71 GB of
-memory on the 8-core build machine.
+rise at all.
+
+The start state is any state that meets an invariant of the access states of
+``kgl_ctrl_apb`` and ``kgl_build_tables``: each state is a flop of its own
+and at most one is set in each unit, the block builder is started only when
+idle, it is busy only while the APB slave waits for it, and no access is
+under way in the first cycle after reset. All these flops are 0 after reset,
+which meets the invariant, and the check first proves with ``sat`` that a
+step of the design without reset keeps it. The whole check took 5.0 minutes
+and at most 0.89 GB of memory on the 8-core build machine (the command that
+``make elab`` runs).
 
 The check differs from the rule above in these ways:
 
 - A write that the reset only delays or brings forward fails it, although
-  the rule allows it.
-- It starts from any state, so it can fail on a state that the design never
-  reaches (an unused state encoding, for example).
+  the rule allows it. That is why the valid flops of the block builder's hit
+  pipeline (the stage valids of ``kgl_blockbuild`` and ``kgl_build_anger``
+  and the lookup valids of ``kgl_build_tables``) get the same reset arrival
+  in both copies: clearing one can free a table RAM a cycle or more early
+  for a write that waits on the lookup, at the write's own address and data.
+  A reset that reaches only those flops is therefore not covered.
 - It sees only effects that reach a table RAM within two clock edges.
 - Both copies read the same data from every RAM, whose contents are not
   modelled, and see the same inputs even where their outputs (``pready``,
   for example) differ.
 
 Every other RAM is left out, because reset empties or refills it before
-anything reads it. On the present RTL all 12 write ports fail (see the
-README's known issues).
+anything reads it. On the present RTL all 12 write ports pass. On the RTL
+before the access states were one flop each, the check without the invariant
+failed on all 12 (unused state codes partly reset into the decode, issue or
+write states, and a write issued early when the reset cleared a lookup), and
+on a copy of the present RTL whose walk strobe again decodes the table and
+block of the ``TABLE_ADDR`` register, which have a reset, it fails on all four
+walk RAMs, as it should.
 
 The lookahead that lets a position or calibration write go a cycle ahead of
 its RAM is checked in simulation by ``table_write_alone`` in

@@ -2,14 +2,31 @@
 # position or calibration tables, nor moves one or changes its data.
 # Run as: KGL_PARAMS="NAME=VALUE ..." yosys -c syn/table_writes.tcl
 #
-# We prove with sat that, from any state and for three clock steps (two
-# edges), kgl_top with rst_n reaching any of its asynchronously reset flops at
-# any steps and in any order writes a table RAM only in a step in which the
-# same design without reset writes it, at the same address and with the same
-# data, so a write that the reset only delays or brings forward fails too. We
-# assume that both runs see the same inputs and read the same data from every
-# RAM, whose contents are not modelled. Anything that sat cannot decide, or a
-# RAM or port that is not found, fails the check.
+# We prove with sat that, from any state that meets the invariant below and
+# for three clock steps (two edges), kgl_top with rst_n reaching any of its
+# asynchronously reset flops at any steps and in any order writes a table RAM
+# only in a step in which the same design without reset writes it, at the same
+# address and with the same data, so a write that the reset only delays or
+# brings forward fails too. We assume that both runs see the same inputs and
+# read the same data from every RAM, whose contents are not modelled. Anything
+# that sat cannot decide, or a RAM, port or flop that is not found, fails the
+# check.
+#
+# The start state is any state that meets an invariant of the access states of
+# kgl_ctrl_apb and kgl_build_tables (one flop a state, at most one set in each
+# unit, a start only to an idle block builder, the block builder busy only
+# while kgl_ctrl waits for it, no access in the first cycle after reset). The
+# invariant holds after reset, when all these flops are 0, and we prove first
+# that a step of the design keeps it, so it holds in every state that the
+# design reaches before reset.
+#
+# The valid flops of the block builder's hit pipeline (the stage valids of
+# kgl_blockbuild and kgl_build_anger and the lookup valids of
+# kgl_build_tables) get the same reset arrival in both copies. Clearing one
+# only frees a table RAM for a write that waits for the lookup, which then
+# completes as addressed a cycle or more early; the rule allows that, and a
+# comparison step by step cannot tell it from a moved write. So this check
+# does not cover a reset that reaches only those flops.
 #
 # The two runs are two copies of kgl_top without its RAMs, whose read data
 # become shared inputs and whose table write ports become outputs. The flop
@@ -147,7 +164,36 @@ dict for {memory ports} $rams {
 }
 yosys add -input kgl_read $read_width
 yosys connect -set [join $read_data ,] kgl_read
+
+# Access states that the invariant reads
+set state_wires {
+  apb_decode u_ctrl.u_apb.decode_q
+  apb_check u_ctrl.u_apb.check_q
+  apb_table u_ctrl.u_apb.table_q
+  apb_done u_ctrl.u_apb.pready_q
+  apb_start u_ctrl.u_apb.table_valid_q
+  apb_synced u_ctrl.u_apb.synced_q
+  build_issue u_blockbuild.u_tables.access_issue_q
+  build_capture u_blockbuild.u_tables.access_capture_q
+  build_write u_blockbuild.u_tables.access_write_q
+  build_done u_blockbuild.u_tables.access_done_q
+}
+foreach {port wire} $state_wires {
+  logged select -assert-count 1 w:$wire
+  yosys add -output kgl_state_$port 1
+  yosys connect -set kgl_state_$port "\\$wire"
+}
 yosys cd
+
+# Valid flops of the hit pipeline
+set hit_wires {
+  u_blockbuild.valid_q u_blockbuild.u_anger.valid_q u_blockbuild.u_tables.valid_s14
+  u_blockbuild.u_tables.valid_s15 u_blockbuild.u_tables.valid_s16
+}
+foreach wire $hit_wires {
+  logged select -assert-count 1 kgl_top/w:$wire
+  logged select -assert-count 1 kgl_top/w:$wire %ci1 kgl_top/t:\$aldff %i
+}
 if {[llength $tables] != 3 * $blocks} {
   give_up "found [llength $tables] table write ports, expected [expr {3 * $blocks}]"
 }
@@ -156,7 +202,11 @@ if {[llength $tables] != 3 * $blocks} {
 # map models stops the check.
 yosys copy kgl_top kgl_table_gold
 yosys rename kgl_top kgl_table_mixed
-yosys techmap -max_iter 1 -map syn/table_writes_map.v kgl_table_gold/t:\$aldff kgl_table_gold/t:\$dff
+yosys select -set kgl_hit {*}[lmap wire $hit_wires {string cat kgl_table_gold/w:$wire}] \
+  {*}[lrepeat [expr {[llength $hit_wires] - 1}] %u] %ci1 kgl_table_gold/t:\$aldff %i
+yosys techmap -max_iter 1 -map syn/table_writes_map.v kgl_table_gold/t:\$aldff \
+  kgl_table_gold/t:\$dff %u @kgl_hit %d
+yosys techmap -max_iter 1 -D KGL_MIXED -map syn/table_writes_map.v @kgl_hit
 yosys techmap -max_iter 1 -D KGL_MIXED -map syn/table_writes_map.v \
   kgl_table_mixed/t:\$aldff kgl_table_mixed/t:\$dff
 yosys select -assert-none t:\$adff t:\$adffe t:\$aldffe t:\$dffe t:\$dffsr t:\$dffsre t:\$sdff \
@@ -193,7 +243,23 @@ foreach copy {gold mixed} {
       lappend outputs ".kgl_wr_${port}_$table\(${copy}_wr_${port}_$table)"
     }
   }
+  if {$copy eq "gold"} {
+    foreach {port wire} $state_wires {
+      append miter "  wire gold_state_$port;\n"
+      lappend outputs ".kgl_state_${port}(gold_state_$port)"
+    }
+  }
   append miter "  kgl_table_$copy $copy ([join [concat $connections $outputs] {, }]);\n"
+}
+append miter {  wire [2:0] apb_states = gold_state_apb_decode + gold_state_apb_check +
+      gold_state_apb_table + gold_state_apb_done;
+  wire [2:0] build_states = gold_state_build_issue + gold_state_build_capture +
+      gold_state_build_write + gold_state_build_done;
+  wire build_busy = gold_state_build_issue | gold_state_build_capture |
+      gold_state_build_write | gold_state_build_done;
+  wire kgl_invariant = apb_states <= 3'd1 && build_states <= 3'd1 &&
+      (!gold_state_apb_start || (gold_state_apb_table && !build_busy)) &&
+      (!build_busy || gold_state_apb_table) && (gold_state_apb_synced || apb_states == 3'd0);
 }
 for {set table 0} {$table < [llength $tables]} {incr table} {
   append miter "  wire bad_$table = |(mixed_wr_en_$table & ~gold_wr_en_$table) |\n"
@@ -208,7 +274,7 @@ yosys read_verilog $scratch.v
 file delete $scratch.v
 yosys hierarchy -top kgl_table_writes_miter
 yosys flatten
-yosys setattr -set keep 1 w:gold_wr_* w:mixed_wr_* w:bad_*
+yosys setattr -set keep 1 w:gold_wr_* w:mixed_wr_* w:bad_* w:kgl_invariant
 yosys opt_clean
 
 # Flop state of the gold copy by name, with its twin in the mixed copy
@@ -231,6 +297,22 @@ foreach name [selected a:kgl_reached a:kgl_value %u] {
   dict set models $name 1
 }
 
+# The hit pipeline's reset arrival, shared
+set arrivals 0
+set arrive_names [selected a:kgl_arrive]
+foreach name $arrive_names {
+  if {[regexp {^(\$flatten\\|\\)gold\.(.*)$} $name -> head tail]} {
+    if {"${head}mixed.$tail" ni $arrive_names} {
+      give_up "the arrival $name has no twin"
+    }
+    logged connect -set $name "${head}mixed.$tail"
+    incr arrivals
+  }
+}
+if {$arrivals != [llength $hit_wires]} {
+  give_up "tied $arrivals arrivals of the hit pipeline, expected [llength $hit_wires]"
+}
+
 # Cone of a signal over the proof's steps. Returns for each flop the
 # number of edges between it and the signal.
 proc select_cone {name} {
@@ -248,6 +330,11 @@ proc select_cone {name} {
     }
   }
   return $depth
+}
+
+# Adds the invariant's cone to the cone
+proc add_invariant_cone {} {
+  yosys select -set kgl_cone @kgl_cone w:kgl_invariant %ci*:-\$dff\[D\] %u
 }
 
 # Runs sat and returns 1 if the proof held, 0 with the model if not
@@ -300,7 +387,12 @@ proc show_case {model table depth length} {
         continue
       }
       regsub {^\$driver\$} $flop {} label
-      if {$step + [dict get $depth $flop] > $length + 1} {
+      # Flops that only the invariant reads are shown at the first step
+      set edges $length
+      if {[dict exists $depth $flop]} {
+        set edges [dict get $depth $flop]
+      }
+      if {$step + $edges > $length + 1} {
         continue
       }
       if {$part eq "reached"} {
@@ -327,6 +419,14 @@ proc show_case {model table depth length} {
   }
 }
 
+# The invariant is kept by every step
+select_cone kgl_invariant
+if {![lindex [proved -seq 2 -set-at 1 kgl_invariant 1 -prove kgl_invariant 1 -prove-skip 1 \
+        @kgl_cone] 0]} {
+  give_up "a step can break the access state invariant"
+}
+puts "table_writes: PASS access state invariant kept by every step"
+
 set failed 0
 for {set table 0} {$table < [llength $tables]} {incr table} {
   set memory [lindex $tables $table 0]
@@ -340,14 +440,20 @@ for {set table 0} {$table < [llength $tables]} {incr table} {
   }
 
   set depth [dict create]
-  dict for {cell edges} [select_cone bad_$table] {
+  set cone_depth [select_cone bad_$table]
+  add_invariant_cone
+  dict for {cell edges} $cone_depth {
     if {[regexp {^(?:\$flatten\\|\\)(?:gold|mixed)\.(.*)\.u_state$} $cell -> flop] &&
         (![dict exists $depth $flop] || [dict get $depth $flop] > $edges)} {
       dict set depth $flop $edges
     }
   }
   set flops [dict create]
+  set shared {}
   foreach cell [selected @kgl_cone t:\$dff %i] {
+    if {[regexp {^(\$flatten\\|\\)gold\.(.*)\.u_arrived$} $cell -> head tail]} {
+      lappend shared -set-at 1 "${head}gold.$tail.arrived" "${head}mixed.$tail.arrived"
+    }
     if {[regsub {^(\$flatten\\|\\)mixed\.(.*)\.u_state$} $cell {\1gold.\2.state} name] ||
         [regsub {^(\$flatten\\|\\)gold\.(.*)\.u_state$} $cell {\1gold.\2.state} name]} {
       if {![dict exists $twins $name]} {
@@ -356,7 +462,6 @@ for {set table 0} {$table < [llength $tables]} {incr table} {
       dict set flops $name 1
     }
   }
-  set shared {}
   set show {}
   foreach name [dict keys $flops] {
     set twin [dict get $twins $name]
@@ -377,7 +482,8 @@ for {set table 0} {$table < [llength $tables]} {incr table} {
 
   # Shortest case first
   for {set length 1} {$length <= $steps} {incr length} {
-    lassign [proved -seq $length -prove bad_$table 0 {*}$shared -show [join $show ,] @kgl_cone] held model
+    lassign [proved -seq $length -set-at 1 kgl_invariant 1 -prove bad_$table 0 {*}$shared \
+               -show [join $show ,] @kgl_cone] held model
     if {!$held} {
       break
     }

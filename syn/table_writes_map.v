@@ -3,7 +3,7 @@
 // flop with an asynchronous reset also has one arrival flag per bit, which
 // can rise at any step and then stays high, and the flop shows its reset
 // value while the flag is high. The arrival input is left undriven, which
-// sat treats as free at every step.
+// sat treats as free at every step, unless the check ties it to the twin's.
 (* techmap_celltype = "$aldff" *)
 module kgl_table_writes_aldff (
     CLK,
@@ -22,8 +22,8 @@ module kgl_table_writes_aldff (
 
   \$dff #(.WIDTH(WIDTH), .CLK_POLARITY(1'b1)) u_state (.CLK(CLK), .D(D), .Q(state));
 `ifdef KGL_MIXED
-  wire [WIDTH-1:0] arrive;
-  wire [WIDTH-1:0] arrived;
+  (* keep, kgl_arrive *) wire [WIDTH-1:0] arrive;
+  (* keep, kgl_arrived *) wire [WIDTH-1:0] arrived;
   (* keep, kgl_reached *) wire [WIDTH-1:0] reached = arrived | arrive;
   (* keep, kgl_value *) wire [WIDTH-1:0] value = (reached & AD) | (~reached & state);
 

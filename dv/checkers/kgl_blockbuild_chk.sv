@@ -13,9 +13,6 @@ module kgl_blockbuild_chk
     input logic [NUM_BLOCKS-1:0] lane_build_hit_valid,
     input logic [NUM_BLOCKS-1:0] intake_skid_ready,
 
-    input logic ctrl_build_table_valid,
-    input kgl_table_req_t ctrl_build_table_req,
-    input logic build_ctrl_table_done,
     input logic [NUM_BLOCKS-1:0] tables_position_write,
     input logic [NUM_BLOCKS-1:0] tables_position_lookup,
     input logic [NUM_BLOCKS-1:0] tables_calibration_write,
@@ -108,19 +105,8 @@ module kgl_blockbuild_chk
       !build_ctrl_idle || !(build_admit_single_valid || build_ctrl_event.valid))
   else $error("idle with a record leaving");
 
-  // Table handshake, the request holds until done
-  table_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctrl_build_table_valid && !build_ctrl_table_done |=> ctrl_build_table_valid &&
-      $stable(
-      ctrl_build_table_req
-  ))
-  else $error("table request dropped or changed before done");
-
-  table_done_requested :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !build_ctrl_table_done || ctrl_build_table_valid)
-  else $error("table done without a request");
+  // The table handshake is asserted on the same signals by kgl_ctrl_chk
+  // (a_table_start_alone, a_table_request_held, a_table_done_answers)
 
   // A table write is decided a cycle ahead and must never meet a lookup
   table_write_alone :

@@ -60,7 +60,8 @@ bind kgl_ctrl_apb kgl_ctrl_apb_cov #(
 ) u_kgl_ctrl_apb_cov (
     .clk               (clk),
     .rst_n             (rst_n),
-    .state_q           (state_q),
+    .decode_q          (decode_q),
+    .check_q           (check_q),
     .apb_pslverr       (apb_pslverr),
     .aligned           (aligned),
     .block_page        (block_page),

@@ -6,7 +6,8 @@ module kgl_ctrl_apb_cov
 ) (
     input logic               clk,
     input logic               rst_n,
-    input logic [        2:0] state_q,
+    input logic               decode_q,
+    input logic               check_q,
     input logic               apb_pslverr,
     input logic               aligned,
     input logic               block_page,
@@ -23,20 +24,15 @@ module kgl_ctrl_apb_cov
     input logic               run_static_write_q
 );
 
-  // The access state type is local to kgl_ctrl_apb, so its decode and check
-  // encodings are repeated here
-  localparam logic [2:0] DECODE = 3'd1;
-  localparam logic [2:0] CHECK = 3'd2;
-
   logic check;
 
-  assign check = state_q == CHECK;
+  assign check = check_q;
 
   c_error_misaligned :
-  cover property (@(posedge clk) disable iff (!rst_n) state_q == DECODE && !aligned);
+  cover property (@(posedge clk) disable iff (!rst_n) decode_q && !aligned);
   c_error_block_range :
   cover property (@(posedge clk) disable iff (!rst_n)
-      state_q == DECODE && aligned && block_page && 32'(block_index) >= NUM_BLOCKS);
+      decode_q && aligned && block_page && 32'(block_index) >= NUM_BLOCKS);
   c_error_unmapped :
   cover property (@(posedge clk) disable iff (!rst_n) check && !mapped_s2_q);
   c_error_read_only :

@@ -572,19 +572,28 @@ module kgl_ctrl_chk
       ctrl_coinc_cfg.delay != '0 && 32'(ctrl_coinc_cfg.delay) <= COINC_DELAY_MAX &&
       {ctrl_coinc_cfg.delay, 6'd0} > 17'({ctrl_coinc_cfg.window, 1'b0}));
 
-  // Table port
+  // Table port: a one-cycle start, then the request holds until done
+  logic table_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_pending_q <= 1'b0;
+    end else if (ctrl_build_table_valid) begin
+      table_pending_q <= 1'b1;
+    end else if (build_ctrl_table_done) begin
+      table_pending_q <= 1'b0;
+    end
+  end
+
+  a_table_start_alone :
+  assert property (@(posedge clk) disable iff (!checking)
+      !ctrl_build_table_valid || !table_pending_q);
   a_table_request_held :
   assert property (@(posedge clk) disable iff (!checking)
-      ctrl_build_table_valid && !build_ctrl_table_done |=>
-      ctrl_build_table_valid && $stable(
-      ctrl_build_table_req
-  ));
+      table_pending_q && !build_ctrl_table_done |=> $stable(ctrl_build_table_req));
   a_table_done_answers :
   assert property (@(posedge clk) disable iff (!checking)
-      build_ctrl_table_done |-> ctrl_build_table_valid);
-  a_table_valid_drops :
-  assert property (@(posedge clk) disable iff (!checking)
-      build_ctrl_table_done |=> !ctrl_build_table_valid);
+      build_ctrl_table_done |-> table_pending_q && !ctrl_build_table_valid);
 
   // Event sources report kinds and blocks that have a counter
   a_build_event_kind :

@@ -7,9 +7,11 @@
 // has no write mask. A write is decided a cycle ahead and its enable is a
 // flop, so that an asserting reset cannot start one. The reset reaches the
 // flops in any order, so the address and data of a write come from flops
-// without reset (the request and the word read for it), the read word is
-// taken only in the cycle after its own read, and in a write cycle the RAM
-// address is the request's whatever the lookup flags say.
+// without reset (the request and the word read for it), the access states
+// are one flop each (a reset that reaches some of them leaves the state it
+// was or idle), an access starts only on the one-cycle start of kgl_ctrl,
+// and in a write cycle the RAM address is the request's whatever the lookup
+// flags say.
 module kgl_build_tables
   import kgl_pkg::*;
 #(
@@ -61,14 +63,6 @@ module kgl_build_tables
     logic [GAIN_W-1:0] gain;
   } calibration_word_t;
 
-  typedef enum logic [2:0] {
-    ACCESS_IDLE,
-    ACCESS_ISSUE,
-    ACCESS_CAPTURE,
-    ACCESS_WRITE,
-    ACCESS_DONE
-  } access_state_e;
-
   logic [NUM_BLOCKS-1:0] position_en;
   logic [NUM_BLOCKS-1:0] position_wr_en;
   logic [NUM_BLOCKS-1:0][POSITION_ADDR_W-1:0] position_addr;
@@ -107,13 +101,16 @@ module kgl_build_tables
   logic signed [FINE_OFFSET_W-1:0] fine_s17;
   logic enable_s17;
 
-  // Table access
-  access_state_e access_state_q;
+  // Table access. The states are one flop each and none set is idle; the
+  // done state is access_done_q.
+  logic access_issue_q;
+  logic access_capture_q;
+  logic access_write_q;
+  logic access_done_q;
+  logic access_unmapped;
   kgl_table_req_t access_req_q;
   logic [POSITION_WORD_W-1:0] access_word_q;
   logic [31:0] access_data_q;
-  logic access_done_q;
-  logic access_capture_q;
   logic access_position;
   logic access_calibration;
   logic [BLOCK_INDEX_W-1:0] access_block;
@@ -139,6 +136,7 @@ module kgl_build_tables
   assign access_block = BLOCK_INDEX_W'(access_req_q.block);
   assign access_block_ok = 32'(access_req_q.block) < NUM_BLOCKS;
   assign access_byte = access_req_q.index[BYTE_SELECT_W-1:0];
+  assign access_unmapped = !(access_position || access_calibration) || !access_block_ok;
 
   // Lookups go first, so an access waits while its RAM is read for a hit
   always_comb begin
@@ -158,10 +156,9 @@ module kgl_build_tables
     end
   end
 
-  assign access_write = (access_state_q == ACCESS_WRITE) ||
-      (access_state_q == ACCESS_ISSUE && access_calibration && access_req_q.write);
-  assign access_use = access_state_q == ACCESS_ISSUE && !access_write && access_block_ok &&
-      access_free;
+  assign access_write = access_write_q ||
+      (access_issue_q && access_calibration && access_req_q.write);
+  assign access_use = access_issue_q && !access_write && !access_unmapped && access_free;
 
   // Writes wait for a cycle in which no lookup of the block can read. The
   // position check takes every hit of the block at s12, because the sum check
@@ -351,84 +348,47 @@ module kgl_build_tables
     end
   end
 
-  // Access sequence: issue, capture the read word, write back when needed
+  // Access sequence: issue, capture the read word, write back when needed.
+  // Requests for another table or an absent block complete at once, and a
+  // calibration write is issued from the issue state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      access_state_q <= ACCESS_IDLE;
-      access_done_q  <= 1'b0;
+      access_issue_q   <= 1'b0;
+      access_capture_q <= 1'b0;
+      access_write_q   <= 1'b0;
+      access_done_q    <= 1'b0;
     end else begin
-      access_done_q <= 1'b0;
-      unique case (access_state_q)
-        ACCESS_IDLE: begin
-          if (ctrl_build_table_valid) begin
-            access_state_q <= ACCESS_ISSUE;
-          end
-        end
-        ACCESS_ISSUE: begin
-          // Requests for another table or an absent block complete at once
-          if (!(access_position || access_calibration) || !access_block_ok) begin
-            access_state_q <= ACCESS_DONE;
-            access_done_q  <= 1'b1;
-          end else if (access_write_issue || access_use) begin
-            // A calibration write happens in the done cycle
-            access_state_q <= access_write ? ACCESS_DONE : ACCESS_CAPTURE;
-            access_done_q  <= access_write;
-          end
-        end
-        ACCESS_CAPTURE: begin
-          // Without its own word a position write is dropped
-          if (access_position && access_req_q.write && access_capture_q) begin
-            access_state_q <= ACCESS_WRITE;
-          end else begin
-            access_state_q <= ACCESS_DONE;
-            access_done_q  <= 1'b1;
-          end
-        end
-        ACCESS_WRITE: begin
-          if (access_write_issue) begin
-            access_state_q <= ACCESS_DONE;
-            access_done_q  <= 1'b1;
-          end
-        end
-        ACCESS_DONE: begin
-          access_state_q <= ACCESS_IDLE;
-        end
-        default: begin
-          access_state_q <= ACCESS_IDLE;
-        end
-      endcase
+      access_issue_q <= ctrl_build_table_valid ||
+          (access_issue_q && !access_unmapped && !access_write_issue && !access_use);
+      access_capture_q <= access_use;
+      access_write_q <= (access_capture_q && access_position && access_req_q.write) ||
+          (access_write_q && !access_write_issue);
+      access_done_q <= (access_issue_q && access_unmapped) ||
+          (access_issue_q && access_write_issue) ||
+          (access_capture_q && !(access_position && access_req_q.write)) ||
+          (access_write_q && access_write_issue);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (access_state_q == ACCESS_IDLE && ctrl_build_table_valid) begin
+    if (ctrl_build_table_valid) begin
       access_req_q <= ctrl_build_table_req;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (access_state_q == ACCESS_ISSUE) begin
+    if (access_issue_q) begin
       access_data_q <= '0;
-    end else if (access_state_q == ACCESS_CAPTURE) begin
+    end else if (access_capture_q) begin
       access_data_q <= access_position ?
           32'(access_rd_word[access_byte*CRYSTAL_W+:CRYSTAL_W]) :
           32'(access_rd_calibration);
     end
   end
 
-  // The word of a position access is taken in the cycle after its read, which
-  // a flag of its own marks: a state that an asserting reset has cleared in
-  // part to ACCESS_CAPTURE would take whatever a lookup read last
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      access_capture_q <= 1'b0;
-    end else begin
-      access_capture_q <= access_use && access_position;
-    end
-  end
-
+  // The word of a position access is taken in the cycle after its read
   always_ff @(posedge clk) begin
-    if (access_capture_q) begin
+    if (access_capture_q && access_position) begin
       access_word_q <= access_rd_word;
     end
   end

@@ -11,7 +11,9 @@
 // entry and data comes either from flops without reset (the captured
 // request, and copies of TABLE_ADDR that are loaded again from the register
 // only in the first cycle after reset) or from one-bit flags whose reset
-// value means 'no write', which an early reset can only clear.
+// value means 'no write', which an early reset can only clear. The access
+// states are such flags too, one flop each, so a reset that reaches some of
+// them leaves the state it was or idle, never another state.
 module kgl_ctrl_apb
   import kgl_pkg::*;
 #(
@@ -64,14 +66,6 @@ module kgl_ctrl_apb
     input logic build_ctrl_table_done,
     input logic [31:0] build_ctrl_table_data
 );
-
-  typedef enum logic [2:0] {
-    ACCESS_IDLE   = 3'd0,
-    ACCESS_DECODE = 3'd1,
-    ACCESS_CHECK  = 3'd2,
-    ACCESS_TABLE  = 3'd3,
-    ACCESS_DONE   = 3'd4
-  } access_state_e;
 
   // Global words, offset / 4
   localparam logic [8:0] WORD_TIME_LO = 9'd6;
@@ -140,7 +134,12 @@ module kgl_ctrl_apb
         word == WORD_CASC || word == WORD_CASC_SLACK || word >= WORD_CASC_PAIR_MAP;
   endfunction
 
-  access_state_e state_q;
+  // Access states, one flop each; none set is idle. The done state is
+  // pready_q.
+  logic decode_q;
+  logic check_q;
+  logic table_q;
+  logic idle;
   logic write_q;
   logic [15:0] address_q;
   logic [31:0] wdata_q;
@@ -159,7 +158,6 @@ module kgl_ctrl_apb
   logic time_low;
   logic live;
 
-  logic check_q;
   logic synced_q;
 
   // Copies of TABLE_ADDR without reset
@@ -235,27 +233,18 @@ module kgl_ctrl_apb
     end
   end
 
-  // Access sequence
+  // Access sequence: decode, check, then the table port or done
+  assign idle = !(decode_q || check_q || table_q || pready_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= ACCESS_IDLE;
+      decode_q <= 1'b0;
+      check_q  <= 1'b0;
+      table_q  <= 1'b0;
     end else begin
-      unique case (state_q)
-        ACCESS_IDLE: begin
-          if (apb_psel) begin
-            state_q <= ACCESS_DECODE;
-          end
-        end
-        ACCESS_DECODE: state_q <= ACCESS_CHECK;
-        ACCESS_CHECK: state_q <= table_port ? ACCESS_TABLE : ACCESS_DONE;
-        ACCESS_TABLE: begin
-          if (build_ctrl_table_done) begin
-            state_q <= ACCESS_DONE;
-          end
-        end
-        ACCESS_DONE: state_q <= ACCESS_IDLE;
-        default: state_q <= ACCESS_IDLE;
-      endcase
+      decode_q <= idle && apb_psel;
+      check_q  <= decode_q;
+      table_q  <= (check_q && table_port) || (table_q && !build_ctrl_table_done);
     end
   end
 
@@ -266,26 +255,24 @@ module kgl_ctrl_apb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q <= 1'b0;
-    end else if (state_q == ACCESS_IDLE && apb_psel) begin
+    end else if (idle && apb_psel) begin
       write_q <= apb_pwrite;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == ACCESS_IDLE && apb_psel) begin
+    if (idle && apb_psel) begin
       address_q <= apb_paddr;
       wdata_q   <= apb_pwdata;
       strobe_q  <= apb_pstrb;
     end
   end
 
-  // The check cycle as a flag of its own, and the first cycle after reset
+  // The first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_q  <= 1'b0;
       synced_q <= 1'b0;
     end else begin
-      check_q  <= state_q == ACCESS_DECODE;
       synced_q <= 1'b1;
     end
   end
@@ -303,7 +290,7 @@ module kgl_ctrl_apb
       live_s2_q <= 1'b0;
       global_data_s2_q <= '0;
       block_data_s2_q <= '0;
-    end else if (state_q == ACCESS_DECODE) begin
+    end else if (decode_q) begin
       global_s2_q <= global_page;
       mapped_s2_q <= mapped && aligned;
       read_only_s2_q <= read_only;
@@ -369,7 +356,7 @@ module kgl_ctrl_apb
       error_q <= 1'b0;
       run_static_write_q <= 1'b0;
       table_data_q <= 1'b0;
-    end else if (state_q == ACCESS_CHECK) begin
+    end else if (check_q) begin
       error_q <= static_error;
       run_static_write_q <= write_q && run_static_s2_q;
       table_data_q <= table_data_s2_q;
@@ -413,8 +400,10 @@ module kgl_ctrl_apb
     end
   end
 
-  // Table port, held until the block builder is done. The request has no
-  // reset and is loaded only with the valid bit.
+  // Table port: the valid bit is a one-cycle start, and the request, which
+  // has no reset, holds until the block builder is done. A start is a pulse
+  // so that a block builder whose state an asserting reset has cleared
+  // cannot take the same request again.
   assign table_data_masked = table_select_q == TABLE_CALIBRATION ?
       {7'd0, build_ctrl_table_data[CALIBRATION_W-1:0]} :
       {24'd0, build_ctrl_table_data[CRYSTAL_W-1:0]};
@@ -422,10 +411,8 @@ module kgl_ctrl_apb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_valid_q <= 1'b0;
-    end else if (check_q && synced_q && table_port) begin
-      table_valid_q <= 1'b1;
-    end else if (build_ctrl_table_done) begin
-      table_valid_q <= 1'b0;
+    end else begin
+      table_valid_q <= check_q && synced_q && table_port;
     end
   end
 
@@ -441,17 +428,16 @@ module kgl_ctrl_apb
     end
   end
 
-  // Completion
+  // Completion, the done state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pready_q <= 1'b0;
       prdata_q <= '0;
     end else begin
-      pready_q <= (state_q == ACCESS_CHECK && !table_port) ||
-          (state_q == ACCESS_TABLE && build_ctrl_table_done);
-      if (state_q == ACCESS_CHECK) begin
+      pready_q <= (check_q && !table_port) || (table_q && build_ctrl_table_done);
+      if (check_q) begin
         prdata_q <= (write_q || static_error) ? '0 : read_data;
-      end else if (state_q == ACCESS_TABLE && build_ctrl_table_done) begin
+      end else if (table_q && build_ctrl_table_done) begin
         prdata_q <= write_q ? '0 : table_data_masked;
       end
     end
@@ -468,7 +454,7 @@ module kgl_ctrl_apb
   assign apb_regs_word = global_word;
   assign apb_regs_wdata = wdata_q;
   assign apb_regs_write = commit && write_q && global_s2_q;
-  assign apb_regs_time_read = state_q == ACCESS_CHECK && !write_q && time_low_s2_q;
+  assign apb_regs_time_read = check_q && !write_q && time_low_s2_q;
   assign apb_regs_table_step = commit && table_data_q;
   assign apb_blocks_word = block_word;
   assign apb_blocks_index = block_index;

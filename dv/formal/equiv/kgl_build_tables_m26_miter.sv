@@ -145,7 +145,9 @@ module kgl_build_tables_m26_miter
   assert property (@(posedge clk) u_gold.read_s16 == u_gate.read_s16);
   assert property (@(posedge clk) u_gold.block_s16 == u_gate.block_s16);
   assert property (@(posedge clk) u_gold.crystal_s16 == u_gate.crystal_s16);
-  assert property (@(posedge clk) u_gold.access_state_q == u_gate.access_state_q);
+  assert property (@(posedge clk) u_gold.access_issue_q == u_gate.access_issue_q);
+  assert property (@(posedge clk) u_gold.access_capture_q == u_gate.access_capture_q);
+  assert property (@(posedge clk) u_gold.access_write_q == u_gate.access_write_q);
   assert property (@(posedge clk) u_gold.access_done_q == u_gate.access_done_q);
   assert property (@(posedge clk) u_gold.access_req_q == u_gate.access_req_q);
   assert property (@(posedge clk) u_gold.access_word_q == u_gate.access_word_q);
@@ -153,8 +155,6 @@ module kgl_build_tables_m26_miter
   assert property (@(posedge clk) u_gold.calibration_write_q == u_gate.calibration_write_q);
 
   // A position write is the only request that reaches the write state
-  localparam logic [2:0] STATE_WRITE = 3'd3;
-
-  assert property (@(posedge clk) (u_gold.access_state_q != STATE_WRITE) || u_gold.access_position);
+  assert property (@(posedge clk) !u_gold.access_write_q || u_gold.access_position);
 
 endmodule

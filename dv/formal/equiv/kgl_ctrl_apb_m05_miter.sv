@@ -161,7 +161,8 @@ module kgl_ctrl_apb_m05_miter
   assert property (@(posedge clk) gold == gate);
 
   // State outside the fault stays in step
-  assert property (@(posedge clk) u_gold.state_q == u_gate.state_q);
+  assert property (@(posedge clk) u_gold.decode_q == u_gate.decode_q);
+  assert property (@(posedge clk) u_gold.table_q == u_gate.table_q);
   assert property (@(posedge clk) u_gold.write_q == u_gate.write_q);
   assert property (@(posedge clk) u_gold.address_q == u_gate.address_q);
   assert property (@(posedge clk) u_gold.wdata_q == u_gate.wdata_q);
@@ -195,26 +196,18 @@ module kgl_ctrl_apb_m05_miter
 
   // The run-static write flags agree from the first check cycle after a
   // reset, and before it no access has completed or is completing
-  localparam logic [2:0] STATE_IDLE = 3'd0;
-  localparam logic [2:0] STATE_DECODE = 3'd1;
-  localparam logic [2:0] STATE_CHECK = 3'd2;
-
-  logic [2:0] state;
   logic checked_q;
-
-  assign state = u_gold.state_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checked_q <= 1'b0;
-    end else if (state == STATE_CHECK) begin
+    end else if (u_gold.check_q) begin
       checked_q <= 1'b1;
     end
   end
 
   assert property (@(posedge clk) !checked_q ||
       (u_gold.run_static_write_q == u_gate.run_static_write_q));
-  assert property (@(posedge clk) checked_q || (!u_gold.pready_q &&
-      ((state == STATE_IDLE) || (state == STATE_DECODE) || (state == STATE_CHECK))));
+  assert property (@(posedge clk) checked_q || (!u_gold.pready_q && !u_gold.table_q));
 
 endmodule

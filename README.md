@@ -269,39 +269,19 @@ built yet.
   The records themselves are checked by `a_pairs_complete` in every run.
   `kgl_top_coinc_trickle` runs the same case at 20/64 sample, where no single
   is refused.
-- Table writes at reset are decided from flops without reset (the APB
-  request, copies of `TABLE_ADDR`, the walk index and data, the block
-  builder's request and read word) and from one-bit flags that reset to 'no
-  write', so a reset that reaches a few flops of a table access early drops
-  or completes that write in the cases worked through in
-  `doc/design_ctrl.rst`. The two access state machines (`kgl_ctrl_apb` and
-  `kgl_build_tables`) are still binary coded, though, and a write can still
-  wait on a lookup flag that reset clears. `syn/table_writes.tcl` therefore
-  fails on all 12 table write ports, so `table_writes` is in `KNOWN_FAILS`
-  and `make elab` lists it apart. The check follows the reset through two
-  clock edges from any state, and both runs read the same data from every
-  RAM. On the current RTL it prints cases of these kinds:
-  - Walk ports, after two edges: an unused code (5) of the APB access state
-    partly reset to the decode state, and an access in its decode cycle
-    while the one before completes, with `pready_q` or `table_addr_ok_q`
-    reset so that the copy of `TABLE_ADDR` keeps its old index. Neither
-    start state is known to be reachable, but that is not proved. Over one
-    edge the walk ports pass.
-  - Position and calibration ports, after one edge: unused codes (5 and 7)
-    of the block builder's access state partly reset to the issue or write
-    state, which starts a write.
-  - A position or calibration write that waits for a lookup of its block is
-    issued a cycle early when the reset clears the lookup's valid bit. Its
-    address and data are the request's, which the rule allows, but the check
-    compares the two runs step by step.
-
-  The check also found that a reset reaching only `access_capture_q` let a
-  position write go on with an older word. That is mended (the write is
-  dropped without its own word), but with the ports failing earlier on the
-  cases above the check cannot show the mend, and no simulation test covers
-  it. Mending the rest means one-hot access states with one-bit decodes and
-  a lookup hold-off that reset cannot release, which changes `kgl_ctrl` and
-  `kgl_blockbuild` and needs both laid out again.
+- `syn/table_writes.tcl` (in `make elab`) proves that an asserting reset,
+  reaching the flops at any times and in any order, lets a table write
+  complete as addressed or drops it and never raises, moves or changes one,
+  on all 12 table write ports at 4 blocks. Its limits: it follows the reset
+  over two clock edges, not to the end of an access; it starts from the
+  states that meet an invariant of the two access state machines, which it
+  proves kept by every step but does not prove reached from reset by any
+  other means than the reset values; and it gives the valid flops of the
+  block builder's hit pipeline the same reset arrival in both runs, so a
+  reset that reaches only those flops is not covered. Clearing one of them
+  can release a position or calibration write that waits for a lookup a
+  cycle or more early, at its own address and data, which the rule allows.
+  No simulation test asserts a reset during a table access.
 - `.ci/run` has not finished on the current tree. A run on a fresh clone of
   221a72a (whose code is the current one) was held back for memory by a
   layout beside it and was stopped in its test stage: lint 104 clean, and
