@@ -56,20 +56,20 @@ and a read whose check cycle brings an accepted sync returns ``SYNC_VALUE``.
    :header-rows: 1
 
    * - Cycle
-     - State
+     - State flop
      - Work
    * - setup
-     - ``ACCESS_IDLE``
+     - none (idle)
      - capture ``paddr``, ``pwrite``, ``pwdata``, ``pstrb``
    * - access 1
-     - ``ACCESS_DECODE``
+     - ``decode_q``
      - decode page, block and word, read every register file
    * - access 2
-     - ``ACCESS_CHECK``
+     - ``check_q``
      - static errors, final read multiplexer, time base words, latch
        ``TIME_HI``, start of a table access
    * - access 3
-     - ``ACCESS_DONE``
+     - ``pready_q``
      - ``pready``, ``pslverr``, and at the end of the cycle the write
 
 Most errors are known in the check cycle (unmapped or unaligned address,
@@ -135,8 +135,8 @@ the block builder's hit pipeline, which it applies to both runs alike
 
 Position and calibration entries go through the block builder's port. At the
 end of the check cycle we raise ``ctrl_build_table_valid`` for one cycle with
-the request, hold the request until ``build_ctrl_table_done``, then complete
-the access in the next cycle.
+the request, wait in ``table_q`` with the request held until
+``build_ctrl_table_done``, then complete the access in the next cycle.
 The read data is cut to the entry width (8 or 25 bits). The index steps after
 every table access that completes without an error.
 

@@ -154,6 +154,17 @@ module kgl_build_tables_m26_miter
   assert property (@(posedge clk) u_gold.position_write_q == u_gate.position_write_q);
   assert property (@(posedge clk) u_gold.calibration_write_q == u_gate.calibration_write_q);
 
+  // A start comes only to an idle unit, and the access states are one-hot
+  always_comb begin
+    if (rst_n) begin
+      assume (!ctrl_build_table_valid || !(u_gold.access_issue_q || u_gold.access_capture_q ||
+          u_gold.access_write_q || u_gold.access_done_q));
+    end
+  end
+
+  assert property (@(posedge clk) 3'(u_gold.access_issue_q) + 3'(u_gold.access_capture_q) +
+      3'(u_gold.access_write_q) + 3'(u_gold.access_done_q) <= 3'd1);
+
   // A position write is the only request that reaches the write state
   assert property (@(posedge clk) !u_gold.access_write_q || u_gold.access_position);
 
