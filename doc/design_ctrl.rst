@@ -126,10 +126,12 @@ only clear:
   start, which is a one-cycle pulse.
 
 A reset that arrives during a table access can then complete the write as
-addressed or drop it. ``make elab`` runs ``syn/table_writes.tcl``, which
-proves that for every table RAM over two clock edges from any state that
-the design reaches, with the reset reaching the flops at any times and in
-any order. It does not cover a reset that reaches only the valid flops of
+addressed or drop it, within the two clock edges that ``make elab`` checks.
+There ``syn/table_writes.tcl`` proves it for every table RAM, from every
+state that meets an invariant of the access states (which a step of the
+design keeps), with the reset reaching the flops at any times and in any
+order. Over more edges an access can still be decoded again, which the
+README lists. It does not cover a reset that reaches only the valid flops of
 the block builder's hit pipeline, which it applies to both runs alike
 (section Tables of the block builder design says why).
 

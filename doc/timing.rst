@@ -444,10 +444,11 @@ The ``kgl_blockbuild`` row is from commit 2669f1d, with the table writes
 decided from flops without reset and a flag for the captured word. It ran
 with ``NUM_CORES=6`` beside the gate-level checks, and its detailed routing
 took 17 minutes for five iterations (6,838 violations after the first, none
-after the fifth) and peaked at 13.7 GB. The block builder has one change
-since (033afb5, a position write without its own word is dropped). Its
-layout with ``NUM_CORES=4`` was stopped in detailed routing, to leave the
-machine to a CI run, so that change has not been laid out.
+after the fifth) and peaked at 13.7 GB. The block builder has changed twice
+since (033afb5, a position write without its own word is dropped, and
+d074b3d, one flop per access state and a one-cycle table start). Layouts of
+both with ``NUM_CORES=4`` were stopped in detailed routing to leave memory to
+other runs, so the current block builder has not been laid out.
 ``syn/config.mk`` cuts rows 3 um around every macro (``MACRO_ROWS_HALO_X``
 and ``_Y``), one more than the placement halo, because with rows cut at the
 halo the resizer once put buffers into a sliver of rows between two
@@ -462,9 +463,12 @@ and that of the release block builder (commit f098847, 31,458 cells) WC
 +111.7 / +26.4 ps and BC +283.4 / +20.7 ps. ``kgl_merge`` has no macro, so
 the row cut does not change its layout.
 
-The ``kgl_ctrl`` row is from commit 2669f1d, whose controller RTL is the
-current one, with the table writes decided from flops without reset. It is
-the largest unit laid out (9,730 flops). Its detailed routing peaked at
+The ``kgl_ctrl`` row is from commit 2669f1d, with the table writes decided
+from flops without reset, before the access states became one flop each
+(d074b3d). A layout of d074b3d with ``NUM_CORES=4`` reached detailed routing
+and was stopped there to leave the machine to a CI run, so the current
+controller has not been laid out. The unit is the largest laid out
+(9,730 flops). The detailed routing peaked at
 19.7 GB, which is more than this machine can give beside any other large
 build, so it was run with ``NUM_CORES=6`` and nothing but small simulations
 beside it. Detailed routing took 36 minutes for five iterations (15,790
@@ -527,6 +531,14 @@ it.
 
 Netlist checks
 ^^^^^^^^^^^^^^
+
+On commit d074b3d, with the access states one flop each, ``make
+gate-test`` and ``make gate-reset`` both pass. The netlist holds 446,483
+cells and 42 RAM macros. The chain test ran in full on it with the same
+stream as the RTL run (59 singles, 22 prompt coincidences, 7 frame marks and
+254 beats) in 1,189 s of wall time, beside a CI run and a layout. Every
+output of the netlist but ``m_casc_tdata`` is known in every cycle of reset
+and the 32 after it.
 
 On commit 2669f1d, ``make gate-test`` and ``make gate-reset`` both pass.
 The netlist at the layout size holds 445,522 cells and 42 RAM macros. The
@@ -884,6 +896,20 @@ column.
      - 8,724
      - 32
      - 157.5
+   * - ``kgl_ctrl``
+     - f6e4581
+     - 184,994
+     - 26,124.4
+     - 33,887
+     - 0
+     - 831.2
+   * - ``kgl_blockbuild``
+     - f6e4581
+     - 56,247
+     - 35,328.0
+     - 8,721
+     - 32
+     - 157.5
 
 The ``kgl_coinc`` row of fcf9fe0 runs on the ring of 32 blocks with the gap
 rule, and its worst path is an input path (``casc_coinc_progress[0]`` into the
@@ -920,13 +946,16 @@ input ``sync`` into the APB read data register (14 cells), and at 32 blocks
 the input ``casc_ctrl_status[0]`` into the APB read stage (14 cells). The
 worst path of ``kgl_blockbuild`` still runs straight through the unit
 (``lane_build_hit_valid[14]`` to ``build_ctrl_idle``, 6 cells). The block
-builder has one change since 2669f1d (a position write without its own word
-is dropped), which has not been synthesized at 16 blocks.
+builder has two changes since 2669f1d (a position write without its own
+word is dropped, and the access states of d074b3d). With both, in its row of
+f6e4581, the worst path is the same. The ``kgl_ctrl`` row of f6e4581 has the APB access
+states one flop each and the one-cycle table start of d074b3d, and its worst
+path is again the input ``sync`` into the APB read data register (13
+cells). At 32 blocks its worst path is the input ``casc_ctrl_status[1]``
+into the APB read stage (14 cells).
 
 The worst paths of the newest run of each unit at 16 blocks (the lane at
-16 bits) are these. The ``kgl_blockbuild`` run of 0a58551 recorded only
-that its worst path runs straight through the unit, so that row gives the
-path of the run of c65f04a.
+16 bits) are these.
 
 .. list-table::
    :header-rows: 1
@@ -940,7 +969,7 @@ path of the run of c65f04a.
      - ``ctrl_lane_time_step`` to ``u_hitdet/dead_owed_q[1]``
      - 17
    * - ``kgl_blockbuild``
-     - c65f04a
+     - f6e4581
      - ``lane_build_hit_valid[14]`` to ``build_ctrl_idle``, straight through
      - 6
    * - ``kgl_admit``
@@ -965,9 +994,9 @@ path of the run of c65f04a.
      - ``ctrl_egress_share_cfg[294]`` to ``u_snap_sched/deficit_q[58]``
      - 19
    * - ``kgl_ctrl``
-     - 2669f1d
-     - ``sync`` to ``u_apb/apb_prdata[30]``
-     - 14
+     - f6e4581
+     - ``sync`` to ``u_apb/apb_prdata[3]``
+     - 13
 
 ``kgl_merge`` drives its pop outputs to the admission unit from flops,
 because a path straight through a unit has only the 444 ps between the two
@@ -1057,6 +1086,13 @@ has not been synthesized at 32 blocks.
      - 66,097
      - 0
      - 884.5
+   * - ``kgl_ctrl``
+     - f6e4581
+     - 363,043
+     - 51,115.0
+     - 66,096
+     - 0
+     - 854.4
    * - ``kgl_ctrl``
      - 2ce43ae
      - 325,745

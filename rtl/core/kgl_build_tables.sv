@@ -101,8 +101,8 @@ module kgl_build_tables
   logic signed [FINE_OFFSET_W-1:0] fine_s17;
   logic enable_s17;
 
-  // Table access. The states are one flop each and none set is idle; the
-  // done state is access_done_q.
+  // Table access states, one flop each, with none set for idle. The done
+  // state is access_done_q.
   logic access_issue_q;
   logic access_capture_q;
   logic access_write_q;

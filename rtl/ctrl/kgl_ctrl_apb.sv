@@ -134,8 +134,8 @@ module kgl_ctrl_apb
         word == WORD_CASC || word == WORD_CASC_SLACK || word >= WORD_CASC_PAIR_MAP;
   endfunction
 
-  // Access states, one flop each; none set is idle. The done state is
-  // pready_q.
+  // Access states, one flop each, with none set for idle. The done state
+  // is pready_q.
   logic decode_q;
   logic check_q;
   logic table_q;
