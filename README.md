@@ -165,8 +165,8 @@ recorded, the row names the commit that recorded the figure.
 | snapshot share of each backlogged block in beats, weights 0, 255, 1 and 17, seeds 1 and 2 | within 5% | 0.9998 to 1.0000 of the weight share over 30 rounds, on commit 2c09856 | `kgl_top_snapshot_weights` in `make test` |
 | target 4, other blocks' singles and coincidences that differ from the run without the flood (20.15 M triggers/s, 200,000 instants) | 0 | 0 of 12,038 singles, 3,508 prompt and 1,362 delayed records, on commit 7ecc618 | `make target4` |
 | pulse-pair spacing at which every pair gives two arrivals, generator pulse shape | the specification's R is 8 instants | 6 instants (ratios 1:1 and 4:1), 5 (1:4), recorded with commit 982c592 | `tb_kgl_lane` case `pair_spacing` |
-| proofs of order, ownership, release once, coincidence policies, coincidence priority and the singles-list service bound (FIFO, skid, arbiter, admission, merge, prompt and delayed windows, egress) | proofs at small sizes, depth stated | 18 of 18 pass, 7 by k-induction and 11 bounded at depths 11 to 21 (see `doc/test_plan.rst`), on commit b8e1a37 | `make formal` |
-| RTL lines and branches reached by the tests, after 15 listed exclusions | 90% | 99.8% of lines (3,893 of 3,901), 99.2% of branches (1,301 of 1,312), on commit b8e1a37 | `make coverage` |
+| proofs of order, ownership, release once, coincidence policies, coincidence priority and the singles-list service bound (FIFO, skid, arbiter, admission, merge, prompt and delayed windows, egress) | proofs at small sizes, depth stated | 18 of 18 pass, 7 by k-induction and 11 bounded at depths 11 to 21 (see `doc/test_plan.rst`), on commit f6e4581 | `make formal` |
+| RTL lines and branches reached by the tests, after 12 listed exclusions | 90% | 99.8% of lines (3,903 of 3,911), 99.5% of branches (1,305 of 1,312), on commit f6e4581 | `make coverage` |
 | test plan cover points hit | every one | 74 of 76, same run. The two missed points are listed in `COVERAGE_KNOWN_MISS` and under Known issues | `make coverage` |
 | loss counters made to count by a top-level test against the model | every one | every per-block and coincidence loss counter except `LATE_DROP`, which no legal setting can make count (`kgl_top_late` checks it stays 0 and `kgl_admit_chk` asserts it), on commit 9618cb2 | `make test` |
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 41 rows: 37 caught, 4 proved equivalent, 0 survive, 0 not run, none waived, on commit b8e1a37 | `make mutants` |
@@ -301,12 +301,15 @@ built yet.
   033afb5). The `kgl_ctrl` and `kgl_blockbuild` layout rows above are of
   2669f1d.
 - `.ci/run` has not finished on the current tree. A run on a fresh clone of
-  221a72a (whose code is the current one) was held back for memory by a
-  layout beside it and was stopped in its test stage: lint 104 clean, and
-  152 simulation runs passed with only the seven known failures failing,
-  among them `kgl_top_relock_twice` on seeds 1 and 2. The 32-block runs of
-  that test, the elaboration, proofs, coverage and planted faults did not
-  run in it.
+  f6e4581 (whose code is the current one but for two comments) with an
+  empty `HOME`, beside the netlist checks, three unit syntheses and for a
+  while a layout, passed every stage up to the planted faults: lint 104
+  clean, test 169 passed, 0 failed and 7 known failures, elab 42 clean
+  (`table_writes` among them), formal 18 of 18, coverage 99.8% of lines
+  and 99.5% of branches with 74 of 76 cover points. It was stopped for time
+  102 minutes after its start, in its planted faults, when 26 of the 41
+  rows had run (22 killed, 4 proved equivalent, none survived). The other
+  15 rows did not run in it.
 - The cover point `kgl_top_cov.c_merge_held_long_stall` (the merge held
   through a long link stall) is listed in `COVERAGE_KNOWN_MISS`, because the
   coverage run of `kgl_top_backlog`, the test meant to reach it, does not.
