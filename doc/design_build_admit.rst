@@ -112,8 +112,9 @@ The table port takes one request at a time. ``ctrl_build_table_valid`` is a
 one-cycle start, in which the request is latched, and
 ``build_ctrl_table_done`` is a one-cycle pulse with the read data on
 ``build_ctrl_table_data``. The request holds from the start until done, and
-the APB slave sends no start while a request is under way (the block builder
-does not check this). An access uses the
+the APB slave sends no start while a request is under way. The block builder
+takes a start only when all its access states are clear, so a start that
+comes while it is busy is ignored. An access uses the
 RAM only in a cycle in which no lookup of the same block needs it, so lookups
 always go first.
 
@@ -144,13 +145,13 @@ have no reset. In a write cycle the RAM address is the request's, whatever
 the lookup flags say. The access states (issue, capture, write, done) are
 one flop each with none set for idle, and every action is decoded from one
 of them, so a reset that reaches some of them leaves the state it was or
-idle and never another one. An access starts only on the one-cycle start, so
-a block builder whose state the reset has cleared does not take the same
-request again. Over the two clock edges that ``make elab`` checks, an
-asserting reset can then let a write complete as addressed, a cycle or more
-early if it clears a lookup that the write waits for, or drop it, but never
-start another one or change its data. Over more edges it can still repeat a
-write, which the README lists.
+idle and never another one. An access starts only on the one-cycle start and only when idle, so a
+block builder whose state the reset has cleared does not take the same
+request again, and one that is busy does not replace its request with a
+start that a reset-cleared APB slave sends. Over the two clock edges that
+``make elab`` checks, an asserting reset can then let a write complete as
+addressed, a cycle or more early if it clears a lookup that the write waits
+for, or drop it, but never start another one or change its data.
 The write goes ahead only if no lookup of the block can use the RAM in the next
 cycle. For the calibration RAM we know that from s14. For the position RAM we
 take every hit of the block at s12 with ``BYPASS`` clear as a lookup, because

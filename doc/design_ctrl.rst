@@ -117,6 +117,14 @@ only clear:
 * The access states (decode, check, table, done) are one flop each, with
   none set for idle, and every action is decoded from one of them. A reset
   that reaches some of them leaves the state it was or idle, never another.
+* The slave takes an access only in its setup cycle (``apb_penable``
+  low) or in the first cycle after reset (``synced_q`` low). A reset that
+  clears the table or done state first leaves the slave idle while the
+  master still holds the access in its access phase, and the slave does
+  not take that access a second time. A held access is taken in the first
+  cycle after reset, so a master that was not reset is answered, and while
+  ``synced_q`` is held low by the reset no check cycle starts a table
+  write.
 * The walk strobe of each block (``walk_write_q``) is set from the check
   state (``check_q``), the decoded walk write of the decode stage
   (``walk_s2_q``), ``synced_q`` and the copies. The index and data
@@ -130,8 +138,8 @@ addressed or drop it, within the two clock edges that ``make elab`` checks.
 There ``syn/table_writes.tcl`` proves it for every table RAM, from every
 state that meets an invariant of the access states (which a step of the
 design keeps), with the reset reaching the flops at any times and in any
-order. Over more edges an access can still be decoded again, which the
-README lists. It does not cover a reset that reaches only the valid flops of
+order. Over more edges the setup-cycle rule above keeps an access from
+being taken twice, which no check proves. It does not cover a reset that reaches only the valid flops of
 the block builder's hit pipeline, which it applies to both runs alike
 (section Tables of the block builder design says why).
 

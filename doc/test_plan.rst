@@ -2560,6 +2560,11 @@ The check differs from the rule above in these ways:
   for a write that waits on the lookup, at the write's own address and data.
   A reset that reaches only those flops is therefore not covered.
 - It sees only effects that reach a table RAM within two clock edges.
+  Over more edges, what keeps an access that a reset leaves held in its
+  access phase from being taken a second time is the design rule that the
+  APB slave takes an access only in its setup cycle or in the first cycle
+  after reset and that the block builder takes a start only when idle. No
+  check follows a reset that far.
 - Both copies read the same data from every RAM, whose contents are not
   modelled, and see the same inputs even where their outputs (``pready``,
   for example) differ.

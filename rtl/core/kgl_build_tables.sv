@@ -108,6 +108,8 @@ module kgl_build_tables
   logic access_write_q;
   logic access_done_q;
   logic access_unmapped;
+  logic access_idle;
+  logic access_start;
   kgl_table_req_t access_req_q;
   logic [POSITION_WORD_W-1:0] access_word_q;
   logic [31:0] access_data_q;
@@ -350,7 +352,12 @@ module kgl_build_tables
 
   // Access sequence: issue, capture the read word, write back when needed.
   // Requests for another table or an absent block complete at once, and a
-  // calibration write is issued from the issue state.
+  // calibration write is issued from the issue state. A start is taken only
+  // when idle, so a control unit whose access state an asserting reset has
+  // cleared cannot replace or restart an access under way.
+  assign access_idle  = !(access_issue_q || access_capture_q || access_write_q || access_done_q);
+  assign access_start = ctrl_build_table_valid && access_idle;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       access_issue_q   <= 1'b0;
@@ -358,7 +365,7 @@ module kgl_build_tables
       access_write_q   <= 1'b0;
       access_done_q    <= 1'b0;
     end else begin
-      access_issue_q <= ctrl_build_table_valid ||
+      access_issue_q <= access_start ||
           (access_issue_q && !access_unmapped && !access_write_issue && !access_use);
       access_capture_q <= access_use;
       access_write_q <= (access_capture_q && access_position && access_req_q.write) ||
@@ -371,7 +378,7 @@ module kgl_build_tables
   end
 
   always_ff @(posedge clk) begin
-    if (ctrl_build_table_valid) begin
+    if (access_start) begin
       access_req_q <= ctrl_build_table_req;
     end
   end

@@ -140,6 +140,7 @@ module kgl_ctrl_apb
   logic check_q;
   logic table_q;
   logic idle;
+  logic setup;
   logic write_q;
   logic [15:0] address_q;
   logic [31:0] wdata_q;
@@ -198,11 +199,8 @@ module kgl_ctrl_apb
 
   logic slave_error;
   logic commit;
-  logic penable_unused;
   logic [31-CALIBRATION_W:0] table_data_unused;
 
-  // The access is tracked from the setup cycle, so penable adds nothing
-  assign penable_unused = apb_penable;
   assign table_data_unused = build_ctrl_table_data[31:CALIBRATION_W];
 
   assign aligned = address_q[1:0] == 2'b00;
@@ -233,8 +231,14 @@ module kgl_ctrl_apb
     end
   end
 
-  // Access sequence: decode, check, then the table port or done
-  assign idle = !(decode_q || check_q || table_q || pready_q);
+  // Access sequence: decode, check, then the table port or done. An access
+  // is taken in its setup cycle, or in the first cycle after reset from a
+  // master that holds it over the reset. An idle slave never takes an access
+  // in its access phase at other times, so an asserting reset that clears
+  // the access states before synced_q cannot have an access that has been
+  // served decoded and served again.
+  assign idle  = !(decode_q || check_q || table_q || pready_q);
+  assign setup = idle && apb_psel && (!apb_penable || !synced_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,26 +246,26 @@ module kgl_ctrl_apb
       check_q  <= 1'b0;
       table_q  <= 1'b0;
     end else begin
-      decode_q <= idle && apb_psel;
+      decode_q <= setup;
       check_q  <= decode_q;
       table_q  <= (check_q && table_port) || (table_q && !build_ctrl_table_done);
     end
   end
 
-  // Request capture in the setup cycle. Only the write bit has a reset: the
+  // Request capture as the access is taken. Only the write bit has a reset: the
   // address, data and strobes are read only while an access is under way,
   // and without reset an asserting reset cannot turn them into another
   // access's.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_q <= 1'b0;
-    end else if (idle && apb_psel) begin
+    end else if (setup) begin
       write_q <= apb_pwrite;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (idle && apb_psel) begin
+    if (setup) begin
       address_q <= apb_paddr;
       wdata_q   <= apb_pwdata;
       strobe_q  <= apb_pstrb;
