@@ -392,14 +392,14 @@ flow alone, on a shared machine.
      - 35 min
      - pass
    * - ``kgl_ctrl``
-     - 64,389
+     - 64,264
      - all
      - 0
-     - 456.3
-     - 39.1
-     - 825.4
-     - 21.5
-     - 67 min
+     - 545.6
+     - 30.5
+     - 883.5
+     - 20.7
+     - 96 min
      - pass
    * - ``kgl_lane``
      - 47,351
@@ -463,22 +463,22 @@ and that of the release block builder (commit f098847, 31,458 cells) WC
 +111.7 / +26.4 ps and BC +283.4 / +20.7 ps. ``kgl_merge`` has no macro, so
 the row cut does not change its layout.
 
-The ``kgl_ctrl`` row is from commit 2669f1d, with the table writes decided
-from flops without reset, before the access states became one flop each
-(d074b3d). A layout of d074b3d with ``NUM_CORES=4`` reached detailed routing
-and was stopped there to leave the machine to a CI run, so the current
-controller has not been laid out. The unit is the largest laid out
-(9,730 flops). The detailed routing peaked at
-19.7 GB, which is more than this machine can give beside any other large
-build, so it was run with ``NUM_CORES=6`` and nothing but small simulations
-beside it. Detailed routing took 36 minutes for five iterations (15,790
-violations after the first, none after the fifth). The worst setup path at
-the slow corner runs from the input ``egress_ctrl_frame_taken`` into a
-frame-mark count capture (``u_frame/current_counts_q[91]``, 7 cells), and
-the tightest hold path at the fast corner is the table read data input
-straight into the APB read data register (``build_ctrl_table_data[9]`` to
-``u_apb/apb_prdata[9]``, 21.5 ps). The layout of commit 0a58551 had WC
-+522.0 / +19.2 ps and BC +887.3 / +17.1 ps, and that of the release
+The ``kgl_ctrl`` row is from commit f6de989, with the access states one
+flop each, a one-cycle table start and an access taken only in its setup
+cycle or in the first cycle after reset. The unit is the largest laid out
+(9,729 flops). The detailed routing peaked at 19.7 GB, which is more than
+this machine can give beside any other large build, so it was run with
+``NUM_CORES=6`` and, from global routing on, nothing else beside it.
+Detailed routing took 57 minutes for seven iterations (15,933 violations
+after the first, none after the seventh). The worst setup path at the slow
+corner runs from the input ``egress_ctrl_frame_taken`` into a frame-mark
+count capture (``u_frame/current_counts_q[223]``, 8 cells), and the
+tightest hold path at the fast corner is a block event input straight into
+its counter stage (``lane_ctrl_events[12]`` to
+``u_counters/g_block[1].events_s1_q[0]``, 20.7 ps). The layout of commit
+2669f1d, before the access states became one flop each, had WC +456.3 /
++39.1 ps and BC +825.4 / +21.5 ps (64,389 cells), that of commit 0a58551
+WC +522.0 / +19.2 ps and BC +887.3 / +17.1 ps, and that of the release
 controller (commit a0f9315, 57,636 cells) WC +534.9 / +26.3 ps and BC
 +884.0 / +19.6 ps, with a peak of 17.3 GB.
 
@@ -525,7 +525,7 @@ commit 7c889a0, without the margin, had WC +411.9 / +19.5 ps and BC +894.9 /
 ``make pnr-reset`` passes on every layout of the table: ``kgl_merge`` of
 commit e753b7b, ``kgl_lane`` of efdde35, ``kgl_egress`` of commit 7ecc618,
 ``kgl_blockbuild`` of commit 2669f1d, ``kgl_admit`` of commit f098847,
-``kgl_ctrl`` of commit 2669f1d (with the payloads of commit 53788f4) and ``kgl_coinc`` of commit 05737af. Every control output of the routed
+``kgl_ctrl`` of commit f6de989 and ``kgl_coinc`` of commit 05737af. Every control output of the routed
 netlist is known at each of the 4 cycles in reset and the 32 cycles after
 it.
 
@@ -910,6 +910,20 @@ column.
      - 8,721
      - 32
      - 157.5
+   * - ``kgl_ctrl``
+     - f6de989
+     - 184,803
+     - 26,116.9
+     - 33,887
+     - 0
+     - 877.4
+   * - ``kgl_blockbuild``
+     - f6de989
+     - 56,220
+     - 35,331.1
+     - 8,721
+     - 32
+     - 157.5
 
 The ``kgl_coinc`` row of fcf9fe0 runs on the ring of 32 blocks with the gap
 rule, and its worst path is an input path (``casc_coinc_progress[0]`` into the
@@ -952,7 +966,11 @@ f6e4581, the worst path is the same. The ``kgl_ctrl`` row of f6e4581 has the APB
 states one flop each and the one-cycle table start of d074b3d, and its worst
 path is again the input ``sync`` into the APB read data register (13
 cells). At 32 blocks its worst path is the input ``casc_ctrl_status[1]``
-into the APB read stage (14 cells).
+into the APB read stage (14 cells). The rows of f6de989 add the access taken
+only in its setup cycle or in the first cycle after reset, and the block
+builder's start taken only when idle. The worst path of ``kgl_ctrl`` at 16
+blocks is the input ``sync`` into the APB read data register (11 cells),
+and that of ``kgl_blockbuild`` is the same as before.
 
 The worst paths of the newest run of each unit at 16 blocks (the lane at
 16 bits) are these.
@@ -969,7 +987,7 @@ The worst paths of the newest run of each unit at 16 blocks (the lane at
      - ``ctrl_lane_time_step`` to ``u_hitdet/dead_owed_q[1]``
      - 17
    * - ``kgl_blockbuild``
-     - f6e4581
+     - f6de989
      - ``lane_build_hit_valid[14]`` to ``build_ctrl_idle``, straight through
      - 6
    * - ``kgl_admit``
@@ -994,9 +1012,9 @@ The worst paths of the newest run of each unit at 16 blocks (the lane at
      - ``ctrl_egress_share_cfg[294]`` to ``u_snap_sched/deficit_q[58]``
      - 19
    * - ``kgl_ctrl``
-     - f6e4581
-     - ``sync`` to ``u_apb/apb_prdata[3]``
-     - 13
+     - f6de989
+     - ``sync`` to ``u_apb/apb_prdata[16]``
+     - 11
 
 ``kgl_merge`` drives its pop outputs to the admission unit from flops,
 because a path straight through a unit has only the 444 ps between the two
