@@ -532,6 +532,15 @@ it.
 Netlist checks
 ^^^^^^^^^^^^^^
 
+On commit f6de989, with an APB access taken only in its setup cycle or in
+the first cycle after reset, ``make gate-test`` and ``make gate-reset``
+both pass. The netlist holds 446,043 cells and 42 RAM macros. The chain
+test ran in full on it with the same stream as the RTL run (59 singles, 22
+prompt coincidences, 7 frame marks and 254 beats) in 921 s of wall time,
+beside a CI run and a unit synthesis. Every output of the netlist but
+``m_casc_tdata`` is known in every cycle of reset and the 32 after it.
+Flattening the netlist into gates took 3.4 minutes and 4.3 GB.
+
 On commit d074b3d, with the access states one flop each, ``make
 gate-test`` and ``make gate-reset`` both pass. The netlist holds 446,483
 cells and 42 RAM macros. The chain test ran in full on it with the same
@@ -970,7 +979,8 @@ into the APB read stage (14 cells). The rows of f6de989 add the access taken
 only in its setup cycle or in the first cycle after reset, and the block
 builder's start taken only when idle. The worst path of ``kgl_ctrl`` at 16
 blocks is the input ``sync`` into the APB read data register (11 cells),
-and that of ``kgl_blockbuild`` is the same as before.
+and at 32 blocks the same input into the same register (12 cells). The
+worst path of ``kgl_blockbuild`` is the same as before.
 
 The worst paths of the newest run of each unit at 16 blocks (the lane at
 16 bits) are these.
@@ -1111,6 +1121,13 @@ has not been synthesized at 32 blocks.
      - 66,096
      - 0
      - 854.4
+   * - ``kgl_ctrl``
+     - f6de989
+     - 362,049
+     - 51,025.2
+     - 66,096
+     - 0
+     - 860.8
    * - ``kgl_ctrl``
      - 2ce43ae
      - 325,745

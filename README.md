@@ -171,13 +171,13 @@ recorded, the row names the commit that recorded the figure.
 | loss counters made to count by a top-level test against the model | every one | every per-block and coincidence loss counter except `LATE_DROP`, which no legal setting can make count (`kgl_top_late` checks it stays 0 and `kgl_admit_chk` asserts it), on commit 9618cb2 | `make test` |
 | planted faults | 30 drawn, all caught or proved equal, at most two waived | 41 rows: 37 caught, 4 proved equivalent, 0 survive, 0 not run, none waived, on commit b8e1a37 | `make mutants` |
 | `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | aim of 30 minutes | passed in 98.7 minutes on commit b8e1a37, beside simulations of one or two other builds: lint 104 clean, test 165 passed, 0 failed and 7 known failures (the tests of `KNOWN_FAILS`, see Known issues), elab 42 clean, formal 18 of 18, coverage 99.8% of lines and 99.2% of branches with 74 of 76 cover points, mutants 37 killed and 4 proved equivalent. The aim of 30 minutes is missed. The last run on a quiet machine, of a tree whose RTL and tests equal those of 48bc86e, took 50.0 minutes | `.ci/run` |
-| worst setup slack at the slow corner of each unit at 16 and 32 blocks, and of the lane | not negative | On the current RTL: `kgl_merge` +421.5 ps at 16 blocks and +463.7 ps at 32 (commit 074fb0d), `kgl_coinc` +351.2 ps at 16 blocks (commit fcf9fe0), `kgl_cascade` +134.5 ps at 16 blocks and +53.4 ps at 32 (commit d3b365b), `kgl_ctrl` +831.2 ps at 16 blocks (184,994 cells) and +854.4 ps at 32 (363,043 cells) on commit f6e4581, `kgl_blockbuild` +157.5 ps at 16 blocks (56,220 cells) on commit f6de989, the lane +481.1 ps at 16 bits (49,869 cells) on commit 0a58551, and the lane +481.1 ps at 12 bits (45,137 cells) and at 14 bits (47,294 cells) on commit 48bc86e. The current `kgl_admit` (changed in 1c21c29) and `kgl_egress` (changed in fcf9fe0) have not been synthesized at 16 or 32 blocks, nor the current `kgl_coinc` at 32 blocks or `kgl_blockbuild` at 32 blocks. `doc/timing.rst` lists the runs of earlier RTL | `make synth-unit` |
+| worst setup slack at the slow corner of each unit at 16 and 32 blocks, and of the lane | not negative | On the current RTL: `kgl_merge` +421.5 ps at 16 blocks and +463.7 ps at 32 (commit 074fb0d), `kgl_coinc` +351.2 ps at 16 blocks (commit fcf9fe0), `kgl_cascade` +134.5 ps at 16 blocks and +53.4 ps at 32 (commit d3b365b), `kgl_ctrl` +877.4 ps at 16 blocks (184,803 cells) and +860.8 ps at 32 (362,049 cells) on commit f6de989, `kgl_blockbuild` +157.5 ps at 16 blocks (56,220 cells) on commit f6de989, the lane +481.1 ps at 16 bits (49,869 cells) on commit 0a58551, and the lane +481.1 ps at 12 bits (45,137 cells) and at 14 bits (47,294 cells) on commit 48bc86e. The current `kgl_admit` (changed in 1c21c29) and `kgl_egress` (changed in fcf9fe0) have not been synthesized at 16 or 32 blocks, nor the current `kgl_coinc` at 32 blocks or `kgl_blockbuild` at 32 blocks. `doc/timing.rst` lists the runs of earlier RTL | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +396.8 ps, no failing endpoint, 1,179,360 cells, on commit 7ecc618, whose RTL is that of release 1.0. The full chip with the cascade port has not been synthesized | `make synth` |
 | routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge` (commit e753b7b, 12,836 cells): all, 0, WC +407.7 / +36.5 ps, BC +895.4 / +23.2 ps. `kgl_admit` (commit f098847, 18,923 cells): all, 0, WC +184.8 / +45.7 ps, BC +769.0 / +20.4 ps. `kgl_egress` (commit 7ecc618, 26,878 cells): all, 0, WC +397.7 / +30.1 ps, BC +836.2 / +16.7 ps. `kgl_blockbuild` (commit 2669f1d, 31,542 cells): all, 0, WC +203.6 / +42.0 ps, BC +329.6 / +0.1 ps. `kgl_lane` (RTL of commit efdde35, 47,351 cells): all, 0, WC +252.8 / +24.1 ps, BC +786.3 / +18.3 ps. `kgl_ctrl` (commit f6de989, 64,264 cells): all, 0, WC +545.6 / +30.5 ps, BC +883.5 / +20.7 ps. `kgl_coinc` (commit 05737af, 50,771 cells): all, 0, WC +187.9 / +24.7 ps, BC +744.3 / +21.4 ps. Every run used the shipped `syn/config.mk`. The `kgl_merge`, `kgl_admit`, `kgl_lane` and `kgl_ctrl` rows are of the current RTL. The `kgl_blockbuild` row is of the RTL before the table access states became one flop each (d074b3d), and the current block builder has no layout (see Known issues). The `kgl_egress` and `kgl_coinc` rows are of the release's RTL, and `kgl_cascade` has no layout | `make pnr` |
 | routed units of the row above started from X in Icarus | every control output known after reset | known in every cycle of reset and the 32 after it, for each of the seven layouts of that row, on the commit of each | `make pnr-reset` |
 | synthesized netlists of the seven units at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every control output known after reset | 7 of 7 pass, on commit 6ec8af6 | `make pnr-reset PNR_DIR=$PWD/build/syn PNR_RESET_STEM=1_2_yosys` |
 | synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, started from X in Icarus | every control output known after reset | every output but the payload `m_casc_tdata` known in every cycle of reset and the 32 after it, on commit f6de989 | `make gate-reset` |
-| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, chain test of that size (`kgl_top_sweep_small`) on seed 1 in Verilator | passes one top-level test | passes in full, same stream as the RTL run (59 singles, 22 prompt, 7 frame marks, 254 beats), 1,189 s wall time beside a CI run and a layout, on commit d074b3d (446,483 cells, 42 macros) | `make gate-test` |
+| synthesized `kgl_top` at 4 blocks, 12-bit samples, merge depth 64, chain test of that size (`kgl_top_sweep_small`) on seed 1 in Verilator | passes one top-level test | passes in full, same stream as the RTL run (59 singles, 22 prompt, 7 frame marks, 254 beats), 921 s wall time beside a CI run and a unit synthesis, on commit f6de989 (446,043 cells, 42 macros) | `make gate-test` |
 
 ## Known issues
 
