@@ -165,12 +165,12 @@ recorded, the row names the commit that recorded the figure.
 | snapshot share of each backlogged block in beats, weights 0, 255, 1 and 17, seeds 1 and 2 | within 5% | 0.9998 to 1.0000 of the weight share over 30 rounds, on commit 2c09856 | `kgl_top_snapshot_weights` in `make test` |
 | target 4, other blocks' singles and coincidences that differ from the run without the flood (20.15 M triggers/s, 200,000 instants) | 0 | 0 of 12,038 singles, 3,508 prompt and 1,362 delayed records, on commit 7ecc618 | `make target4` |
 | pulse-pair spacing at which every pair gives two arrivals, generator pulse shape | the specification's R is 8 instants | 6 instants (ratios 1:1 and 4:1), 5 (1:4), recorded with commit 982c592 | `tb_kgl_lane` case `pair_spacing` |
-| proofs of order, ownership, release once, coincidence policies, coincidence priority and the singles-list service bound (FIFO, skid, arbiter, admission, merge, prompt and delayed windows, egress) | proofs at small sizes, depth stated | 18 of 18 pass, 7 by k-induction and 11 bounded at depths 11 to 21 (see `doc/test_plan.rst`), on commit f6e4581 | `make formal` |
-| RTL lines and branches reached by the tests, after 12 listed exclusions | 90% | 99.8% of lines (3,903 of 3,911), 99.5% of branches (1,305 of 1,312), on commit f6e4581 | `make coverage` |
+| proofs of order, ownership, release once, coincidence policies, coincidence priority and the singles-list service bound (FIFO, skid, arbiter, admission, merge, prompt and delayed windows, egress) | proofs at small sizes, depth stated | 18 of 18 pass, 7 by k-induction and 11 bounded at depths 11 to 21 (see `doc/test_plan.rst`), on commit f6de989 | `make formal` |
+| RTL lines and branches reached by the tests, after 12 listed exclusions | 90% | 99.8% of lines (3,903 of 3,911), 99.3% of branches (1,303 of 1,312), on commit f6de989 | `make coverage` |
 | test plan cover points hit | every one | 74 of 76, same run. The two missed points are listed in `COVERAGE_KNOWN_MISS` and under Known issues | `make coverage` |
 | loss counters made to count by a top-level test against the model | every one | every per-block and coincidence loss counter except `LATE_DROP`, which no legal setting can make count (`kgl_top_late` checks it stays 0 and `kgl_admit_chk` asserts it), on commit 9618cb2 | `make test` |
-| planted faults | 30 drawn, all caught or proved equal, at most two waived | 41 rows: 37 caught, 4 proved equivalent, 0 survive, 0 not run, none waived, on commit b8e1a37 | `make mutants` |
-| `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | aim of 30 minutes | passed in 98.7 minutes on commit b8e1a37, beside simulations of one or two other builds: lint 104 clean, test 165 passed, 0 failed and 7 known failures (the tests of `KNOWN_FAILS`, see Known issues), elab 42 clean, formal 18 of 18, coverage 99.8% of lines and 99.2% of branches with 74 of 76 cover points, mutants 37 killed and 4 proved equivalent. The aim of 30 minutes is missed. The last run on a quiet machine, of a tree whose RTL and tests equal those of 48bc86e, took 50.0 minutes | `.ci/run` |
+| planted faults | 30 drawn, all caught or proved equal, at most two waived | 41 rows: 37 caught, 4 proved equivalent, 0 survive, 0 not run, none waived, on commit f6de989 | `make mutants` |
+| `.ci/run` on a fresh clone with an empty `HOME`, 8 cores | aim of 30 minutes | passed in 99.7 minutes on commit f6de989, beside the netlist checks, three unit syntheses and the end of a layout: lint 104 clean, test 169 passed, 0 failed and 7 known failures (the tests of `KNOWN_FAILS`, see Known issues), elab 42 clean, formal 18 of 18, coverage 99.8% of lines and 99.3% of branches with 74 of 76 cover points, mutants 37 killed and 4 proved equivalent. The aim of 30 minutes is missed. The last run on a quiet machine, of a tree whose RTL and tests equal those of 48bc86e, took 50.0 minutes | `.ci/run` |
 | worst setup slack at the slow corner of each unit at 16 and 32 blocks, and of the lane | not negative | On the current RTL: `kgl_merge` +421.5 ps at 16 blocks and +463.7 ps at 32 (commit 074fb0d), `kgl_coinc` +351.2 ps at 16 blocks (commit fcf9fe0), `kgl_cascade` +134.5 ps at 16 blocks and +53.4 ps at 32 (commit d3b365b), `kgl_ctrl` +877.4 ps at 16 blocks (184,803 cells) and +860.8 ps at 32 (362,049 cells) on commit f6de989, `kgl_blockbuild` +157.5 ps at 16 blocks (56,220 cells) on commit f6de989, the lane +481.1 ps at 16 bits (49,869 cells) on commit 0a58551, and the lane +481.1 ps at 12 bits (45,137 cells) and at 14 bits (47,294 cells) on commit 48bc86e. The current `kgl_admit` (changed in 1c21c29) and `kgl_egress` (changed in fcf9fe0) have not been synthesized at 16 or 32 blocks, nor the current `kgl_coinc` at 32 blocks or `kgl_blockbuild` at 32 blocks. `doc/timing.rst` lists the runs of earlier RTL | `make synth-unit` |
 | worst setup slack at the slow corner, full chip | not negative | +396.8 ps, no failing endpoint, 1,179,360 cells, on commit 7ecc618, whose RTL is that of release 1.0. The full chip with the cascade port has not been synthesized | `make synth` |
 | routed units at 4 blocks, 12-bit samples, merge depth 64: nets routed, router DRC, worst setup and hold slack at the slow (WC) and fast (BC) corner | all routed, 0, none negative | `kgl_merge` (commit e753b7b, 12,836 cells): all, 0, WC +407.7 / +36.5 ps, BC +895.4 / +23.2 ps. `kgl_admit` (commit f098847, 18,923 cells): all, 0, WC +184.8 / +45.7 ps, BC +769.0 / +20.4 ps. `kgl_egress` (commit 7ecc618, 26,878 cells): all, 0, WC +397.7 / +30.1 ps, BC +836.2 / +16.7 ps. `kgl_blockbuild` (commit 2669f1d, 31,542 cells): all, 0, WC +203.6 / +42.0 ps, BC +329.6 / +0.1 ps. `kgl_lane` (RTL of commit efdde35, 47,351 cells): all, 0, WC +252.8 / +24.1 ps, BC +786.3 / +18.3 ps. `kgl_ctrl` (commit f6de989, 64,264 cells): all, 0, WC +545.6 / +30.5 ps, BC +883.5 / +20.7 ps. `kgl_coinc` (commit 05737af, 50,771 cells): all, 0, WC +187.9 / +24.7 ps, BC +744.3 / +21.4 ps. Every run used the shipped `syn/config.mk`. The `kgl_merge`, `kgl_admit`, `kgl_lane` and `kgl_ctrl` rows are of the current RTL. The `kgl_blockbuild` row is of the RTL before the table access states became one flop each (d074b3d), and the current block builder has no layout (see Known issues). The `kgl_egress` and `kgl_coinc` rows are of the release's RTL, and `kgl_cascade` has no layout | `make pnr` |
@@ -296,16 +296,6 @@ built yet.
   only one detailed routing of `kgl_ctrl` or `kgl_blockbuild` at a time and
   the `kgl_ctrl` layout and the CI run came first. The `kgl_blockbuild`
   layout row above is of 2669f1d.
-- `.ci/run` has not finished on the current tree. A run on a fresh clone of
-  f6e4581 (whose code is the current one but for two comments) with an
-  empty `HOME`, beside the netlist checks, three unit syntheses and for a
-  while a layout, passed every stage up to the planted faults: lint 104
-  clean, test 169 passed, 0 failed and 7 known failures, elab 42 clean
-  (`table_writes` among them), formal 18 of 18, coverage 99.8% of lines
-  and 99.5% of branches with 74 of 76 cover points. It was stopped for time
-  102 minutes after its start, in its planted faults, when 26 of the 41
-  rows had run (22 killed, 4 proved equivalent, none survived). The other
-  15 rows did not run in it.
 - The cover point `kgl_top_cov.c_merge_held_long_stall` (the merge held
   through a long link stall) is listed in `COVERAGE_KNOWN_MISS`, because the
   coverage run of `kgl_top_backlog`, the test meant to reach it, does not.
@@ -314,7 +304,7 @@ built yet.
   receive FIFO. No two-chip test holds a ring merge long enough while the
   peer keeps sending.
 - `.ci/run` takes 50 minutes on this machine's 8 cores when nothing else
-  runs, and 98.7 minutes beside other builds (commit b8e1a37), against the
+  runs, and 99.7 minutes beside other builds (commit f6de989), against the
   requirements' aim of 30. Most of it is `make test` and `make mutants`,
   which builds the top level again for each planted fault.
 - A restart whose START progress packets are all lost on the link is counted
